@@ -1,0 +1,23 @@
+// =============================================================================
+// pjt_reset_sync.sv : reset synchronizer wrapper
+// =============================================================================
+module pjt_reset_sync (
+    input  logic clk,
+    input  logic rst_n,
+    output logic rst_sync_n
+);
+
+  logic [1:0] sync_q;
+
+  // Assertion is asynchronous, release is taken through two flops.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_q <= 2'b00;
+    end else begin
+      sync_q <= {sync_q[0], 1'b1};
+    end
+  end
+
+  assign rst_sync_n = sync_q[1];
+
+endmodule
