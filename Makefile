@@ -1,0 +1,79 @@
+# ==============================================================================
+# Makefile : lint, elaboration, tests and synthesis of Pericona-JTP
+# ==============================================================================
+
+PYTHON    ?= python3
+BUILD     ?= build
+VENV      ?= $(BUILD)/venv
+VENV_BIN   = $(abspath $(VENV))/bin
+SEED      ?= 1
+CLUSTER_F  = rtl/build_cluster.f
+TAG_F      = rtl/build_tag.f
+CHECK_F    = rtl/checkers.f
+
+include tools/sim.mk
+
+.PHONY: all lint test elab synth venv sim clean
+all: lint test elab
+
+# ------------------------------------------------------------------------------
+# Python environment
+# ------------------------------------------------------------------------------
+venv: $(VENV)/.done
+$(VENV)/.done: dv/requirements.txt
+	$(PYTHON) -m venv $(VENV)
+	$(VENV_BIN)/pip install --quiet --disable-pip-version-check -r dv/requirements.txt
+	@touch $@
+
+# ------------------------------------------------------------------------------
+# Lint of each shipped build
+# ------------------------------------------------------------------------------
+LINT_BUILDS = cluster:0:$(CLUSTER_F) tag:1:$(TAG_F)
+
+lint:
+	@for entry in $(LINT_BUILDS); do \
+	  name=$${entry%%:*}; rest=$${entry#*:}; tag=$${rest%%:*}; files=$${rest#*:}; \
+	  echo "lint $$name: verilator"; \
+	  verilator --lint-only -Wall --top-module pjt_top -GTAG_BUILD=$$tag \
+	    rtl/lint_waivers.vlt -f $$files || exit 1; \
+	  echo "lint $$name: slang"; \
+	  slang --quiet --top pjt_top -G TAG_BUILD=$$tag -f $$files || exit 1; \
+	done
+
+# ------------------------------------------------------------------------------
+# Elaboration checks of each shipped build
+# ------------------------------------------------------------------------------
+elab:
+	$(call run_elab,$(CLUSTER_F),TAG_BUILD=0,$(BUILD)/elab/cluster)
+	$(call run_elab,$(TAG_F),TAG_BUILD=1,$(BUILD)/elab/tag)
+
+# ------------------------------------------------------------------------------
+# One cocotb module (for development)
+# ------------------------------------------------------------------------------
+SIM_PARAMS ?=
+SIM_BUILD  ?= $(BUILD)/sim
+sim: venv
+	$(call run_cocotb,$(SIM_TOP),$(SIM_FILES),$(SIM_MODULE),$(SIM_PATH),$(SIM_PARAMS),$(SIM_BUILD),$(SEED),)
+
+# ------------------------------------------------------------------------------
+# Test suite
+# ------------------------------------------------------------------------------
+TEST_DIR = $(BUILD)/test
+UNIT_PKG = rtl/pjt_pkg.sv rtl/pjt_ram.sv
+
+TEST_TARGETS = test-model
+
+test-model: venv
+	@mkdir -p $(TEST_DIR)/model
+	$(VENV_BIN)/python -m pytest -q dv/tests/model --junitxml=$(TEST_DIR)/model/results.xml \
+	  -p no:cacheprovider
+
+JOBS ?= $(shell nproc)
+
+test: venv
+	@rm -rf $(TEST_DIR)
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(TEST_TARGETS); \
+	  $(VENV_BIN)/python dv/scripts/summary.py $(TEST_DIR) $$?
+
+clean:
+	rm -rf $(BUILD)
