@@ -221,7 +221,8 @@ overwrites the slot before it is read. Both are alignment errors.
 Writing 1 to CONTROL.RESYNC starts a resync. If the write completes in
 cycle t, no crossing starts after cycle t. Crossings that started at or
 before cycle t run to completion and emit their frames. A marker whose
-crossing 0 would start after cycle t is dropped, with no apply. The timer
+crossing 0 would start after cycle t is dropped, with no apply and no
+orbit error, and so is a marker in cycle t itself. The timer
 is unlocked from cycle t + 1 and draining from cycle t + 1 to cycle t + 80.
 Markers in those cycles are ignored. The first marker from cycle t + 81 on
 locks the timer again, as in 4.1. A resync while unlocked only starts the
@@ -517,6 +518,8 @@ every register read as zero. The counters count as follows:
 * MAC_OP_COUNT by the number of network multiply-accumulates issued in each
   cycle.
 
+COUNTER_CLEAR clears every counter and none of the sticky flags.
+
 STATUS.EPOCH is the epoch of the most recently started crossing, and
 STATUS.MARKER_PENDING is set from an accepted marker, or a marker that
 locks, until its crossing starts.
@@ -586,6 +589,7 @@ a two-flop synchronizer, so the block leaves reset two rising edges after
 ``out_valid`` are low, link inputs and the orbit marker are ignored, and no
 frame is emitted. Reset clears all control state, unlocks the timer, sends
 every receiver to hunting, clears every tag, good flag, counter and sticky
-flag, and loads the shadows and both banks with their reset values. The
+flag, and loads the shadows and both banks with their reset values.
+Crossings in flight are lost, and a frame cut by reset is not completed. The
 region storage is not reset and is never used before it is written. The
 block has one clock domain, so a reset always resets the whole block.
