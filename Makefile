@@ -65,8 +65,10 @@ TEST_TARGETS = test-model
 
 test-model: venv
 	@mkdir -p $(TEST_DIR)/model
-	$(VENV_BIN)/python -m pytest -q dv/tests/model --junitxml=$(TEST_DIR)/model/results.xml \
-	  -p no:cacheprovider
+	@$(VENV_BIN)/python -m pytest -q dv/tests/model --junitxml=$(TEST_DIR)/model/results.xml \
+	  -p no:cacheprovider > $(TEST_DIR)/model/pytest.log 2>&1; \
+	  tail -3 $(TEST_DIR)/model/pytest.log
+	@$(VENV_BIN)/python dv/scripts/check_results.py $(TEST_DIR)/model/results.xml $(TEST_DIR)/model/pytest.log
 
 JOBS ?= $(shell nproc)
 
@@ -77,3 +79,16 @@ test: venv
 
 clean:
 	rm -rf $(BUILD)
+
+# ------------------------------------------------------------------------------
+# Synthesis of both builds, area per unit and worst slack
+# ------------------------------------------------------------------------------
+include tools/synth.mk
+
+CLUSTER_UNITS = pjt_link pjt_regs pjt_pileup pjt_window pjt_seed pjt_sort pjt_out
+TAG_UNITS     = $(CLUSTER_UNITS) pjt_map pjt_tag
+
+synth: venv
+	$(call run_synth,0,$(CLUSTER_F),$(CLUSTER_UNITS),$(BUILD)/synth/cluster)
+	$(call run_synth,1,$(TAG_F),$(TAG_UNITS),$(BUILD)/synth/tag)
+	$(SYNTH_REPORT) $(BUILD)/synth "$(TAG_UNITS)"
