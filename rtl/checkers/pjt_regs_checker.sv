@@ -1,0 +1,245 @@
+// =============================================================================
+// pjt_regs_checker.sv : APB4 and register file assertions
+// =============================================================================
+// Waiver: disable iff samples the asynchronous reset of the design, which
+// lint reports as a net used both synchronously and asynchronously.
+/* verilator lint_off SYNCASYNCNET */
+module pjt_regs_checker
+  import pjt_pkg::*;
+#(
+    parameter bit          TAG_BUILD     = 1'b0,
+    parameter int unsigned NUM_SECTORS   = SECTORS,
+    parameter int unsigned ERROR_COUNT_W = 16,
+    parameter int unsigned FRAME_COUNT_W = 32
+) (
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic                                             apb_psel,
+    input logic                                             apb_penable,
+    input logic                                             apb_pwrite,
+    input logic      [       ADDR_W-1:0]                    apb_paddr,
+    input logic      [       DATA_W-1:0]                    apb_pwdata,
+    input logic      [     DATA_W/8-1:0]                    apb_pstrb,
+    input logic                                             apb_pready,
+    input logic                                             apb_pslverr,
+    input logic                                             link_regs_apply,
+    input logic                                             link_regs_apply_epoch,
+    input logic                                             tag_regs_weights_loaded,
+    input logic                                             regs_link_resync,
+    input logic                                             regs_link_apply_block,
+    input cfg_bank_t [              1:0]                    regs_cfg_bank,
+    input tag_bank_t [              1:0]                    regs_tag_bank,
+    input logic                                             bus_weight_write,
+    input logic                                             weight_hold,
+    input logic                                             counter_clear_q,
+    input logic      [  NUM_SECTORS-1:0][ERROR_COUNT_W-1:0] crc_count,
+    input logic      [FRAME_COUNT_W-1:0]                    crossing_count,
+    input logic      [FRAME_COUNT_W-1:0]                    empty_count,
+    input logic      [ERROR_COUNT_W-1:0]                    orbit_error_count
+);
+
+  localparam int unsigned HOLD_WINDOW_MAX = 48;
+
+  logic                                        apb_access;
+  logic                                        apb_setup;
+  logic                                        apb_waiting;
+  logic                                        request_stable;
+  logic [              1:0]                    bank_loaded;
+  logic [              1:0]                    cfg_bank_stable;
+  logic [              1:0]                    tag_bank_stable;
+  logic [FRAME_COUNT_W-1:0]                    crossing_count_next;
+  logic [  NUM_SECTORS-1:0][ERROR_COUNT_W-1:0] crc_count_next;
+
+  assign apb_access  = apb_psel & apb_penable;
+  assign apb_setup   = apb_psel & ~apb_penable;
+  assign apb_waiting = apb_access & ~apb_pready;
+
+  // ---------------------------------------------------------------------------
+  // Previous-cycle views
+  // ---------------------------------------------------------------------------
+  logic      [       ADDR_W-1:0]                    paddr_q;
+  logic                                             pwrite_q;
+  logic      [       DATA_W-1:0]                    pwdata_q;
+  logic      [     DATA_W/8-1:0]                    pstrb_q;
+  cfg_bank_t [              1:0]                    cfg_bank_q;
+  tag_bank_t [              1:0]                    tag_bank_q;
+  logic      [FRAME_COUNT_W-1:0]                    crossing_count_q;
+  logic      [  NUM_SECTORS-1:0][ERROR_COUNT_W-1:0] crc_count_q;
+
+  always_ff @(posedge clk) begin
+    paddr_q          <= apb_paddr;
+    pwrite_q         <= apb_pwrite;
+    pwdata_q         <= apb_pwdata;
+    pstrb_q          <= apb_pstrb;
+    cfg_bank_q       <= regs_cfg_bank;
+    tag_bank_q       <= regs_tag_bank;
+    crossing_count_q <= crossing_count;
+    crc_count_q      <= crc_count;
+  end
+
+  assign request_stable = (apb_paddr == paddr_q) && (apb_pwrite == pwrite_q) &&
+      (apb_pwdata == pwdata_q) && (apb_pstrb == pstrb_q);
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank_view
+    assign bank_loaded[bank]     = link_regs_apply && (link_regs_apply_epoch == bank[0]);
+    assign cfg_bank_stable[bank] = regs_cfg_bank[bank] == cfg_bank_q[bank];
+    assign tag_bank_stable[bank] = regs_tag_bank[bank] == tag_bank_q[bank];
+  end
+
+  assign crossing_count_next = crossing_count_q + FRAME_COUNT_W'(~&crossing_count_q);
+
+  for (genvar link = 0; link < NUM_SECTORS; link++) begin : g_link_view
+    assign crc_count_next[link] = crc_count_q[link] + ERROR_COUNT_W'(~&crc_count_q[link]);
+  end
+
+  // Two-cycle rules also sample rst_n in their antecedent, because the reset
+  // of the design is released at a clock edge, where disable iff sees it high.
+
+  // ---------------------------------------------------------------------------
+  // Requester rules relied on
+  // ---------------------------------------------------------------------------
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && apb_setup |=> apb_access);
+
+  a_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && (apb_setup || apb_waiting) |=> request_stable);
+
+  a_access_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && apb_waiting |=> apb_access);
+
+  a_enable_drops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && apb_access && apb_pready |=> !apb_penable);
+
+  // ---------------------------------------------------------------------------
+  // Completer rules
+  // ---------------------------------------------------------------------------
+  a_ready_in_access :
+  assert property (@(posedge clk) apb_pready |-> apb_access);
+
+  a_error_with_ready :
+  assert property (@(posedge clk) apb_pslverr |-> apb_pready);
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !apb_pready && !apb_pslverr);
+
+  a_first_access_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && apb_setup |=> !apb_pready);
+
+  // Every access but a held weight write completes one cycle after it is
+  // taken, unless an apply in that cycle refuses a weight write.
+  a_one_wait_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && apb_waiting && !(bus_weight_write && weight_hold) |=>
+      apb_pready || (bus_weight_write && link_regs_apply));
+
+  // ---------------------------------------------------------------------------
+  // Weight hold window
+  // ---------------------------------------------------------------------------
+  a_held_write_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_pready && bus_weight_write |-> !weight_hold);
+
+  a_hold_closes_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && tag_regs_weights_loaded && !link_regs_apply |=> !weight_hold || link_regs_apply);
+
+  a_hold_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_regs_apply |-> ##[1:HOLD_WINDOW_MAX+1] !weight_hold);
+
+  if (TAG_BUILD) begin : g_tag_hold
+    a_hold_opens_at_apply :
+    assert property (@(posedge clk) disable iff (!rst_n) link_regs_apply |-> weight_hold);
+  end else begin : g_cluster_hold
+    a_weight_write_tag_only :
+    assert property (@(posedge clk) disable iff (!rst_n) !bus_weight_write);
+
+    a_hold_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) !weight_hold);
+
+    a_tag_bank_zero :
+    assert property (@(posedge clk) disable iff (!rst_n) regs_tag_bank == '0);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Apply and banks
+  // ---------------------------------------------------------------------------
+  a_apply_not_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n) !(link_regs_apply && regs_link_apply_block));
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    a_cfg_bank_on_apply :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && !bank_loaded[bank] |=> cfg_bank_stable[bank]);
+
+    a_tag_bank_on_apply :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && !bank_loaded[bank] |=> tag_bank_stable[bank]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pulses and counters
+  // ---------------------------------------------------------------------------
+  a_resync_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && regs_link_resync |=> !regs_link_resync);
+
+  a_clear_empties :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && counter_clear_q |=>
+      (crossing_count == '0) && (empty_count == '0) && (orbit_error_count == '0));
+
+  a_crossing_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && !counter_clear_q |=>
+      (crossing_count == crossing_count_q) || (crossing_count == crossing_count_next));
+
+  a_empty_saturates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && !counter_clear_q && (&empty_count) |=> &empty_count);
+
+  a_orbit_saturates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && !counter_clear_q && (&orbit_error_count) |=> &orbit_error_count);
+
+  for (genvar link = 0; link < NUM_SECTORS; link++) begin : g_link
+    a_crc_count_steps :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && !counter_clear_q |=>
+        (crc_count[link] == crc_count_q[link]) || (crc_count[link] == crc_count_next[link]));
+  end
+
+endmodule
+
+bind pjt_regs pjt_regs_checker #(
+    .TAG_BUILD  (TAG_BUILD),
+    .NUM_SECTORS(NUM_SECTORS)
+) u_regs_checker (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .apb_psel               (apb_psel),
+    .apb_penable            (apb_penable),
+    .apb_pwrite             (apb_pwrite),
+    .apb_paddr              (apb_paddr),
+    .apb_pwdata             (apb_pwdata),
+    .apb_pstrb              (apb_pstrb),
+    .apb_pready             (apb_pready),
+    .apb_pslverr            (apb_pslverr),
+    .link_regs_apply        (link_regs_apply),
+    .link_regs_apply_epoch  (link_regs_apply_epoch),
+    .tag_regs_weights_loaded(tag_regs_weights_loaded),
+    .regs_link_resync       (regs_link_resync),
+    .regs_link_apply_block  (regs_link_apply_block),
+    .regs_cfg_bank          (regs_cfg_bank),
+    .regs_tag_bank          (regs_tag_bank),
+    .bus_weight_write       (bus_weight_write),
+    .weight_hold            (weight_hold),
+    .counter_clear_q        (counter_clear_q),
+    .crc_count              (crc_count),
+    .crossing_count         (crossing_count),
+    .empty_count            (empty_count),
+    .orbit_error_count      (orbit_error_count)
+);
+/* verilator lint_on SYNCASYNCNET */
