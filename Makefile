@@ -61,7 +61,26 @@ sim: venv
 TEST_DIR = $(BUILD)/test
 UNIT_PKG = rtl/pjt_pkg.sv rtl/pjt_ram.sv
 
-TEST_TARGETS = test-model
+LINK_FILES = $(UNIT_PKG) rtl/pjt_link_rx.sv rtl/pjt_link_timer.sv rtl/pjt_link_read.sv \
+             rtl/pjt_link.sv rtl/checkers/pjt_link_rx_checker.sv \
+             rtl/checkers/pjt_link_timer_checker.sv rtl/checkers/pjt_link_checker.sv
+SORT_FILES = $(UNIT_PKG) rtl/pjt_sort_network.sv rtl/pjt_sort.sv rtl/checkers/pjt_sort_checker.sv
+TAG_FILES  = $(UNIT_PKG) $(filter rtl/pjt_map.sv rtl/pjt_tag%,$(shell grep -v '^//' $(TAG_F))) \
+             rtl/checkers/pjt_map_checker.sv rtl/checkers/pjt_tag_checker.sv dv/tests/unit/pjt_tag_tb.sv
+
+TEST_TARGETS = test-model test-unit-sort test-unit-sort-small test-unit-link test-unit-tag
+
+test-unit-sort: venv
+	$(call run_cocotb,pjt_sort,$(SORT_FILES),test_sort,dv/tests/unit,NUM_RINGS=14 NUM_CANDIDATES=9,$(TEST_DIR)/unit_sort,$(SEED),)
+
+test-unit-sort-small: venv
+	$(call run_cocotb,pjt_sort,$(SORT_FILES),test_sort,dv/tests/unit,NUM_RINGS=4 NUM_CANDIDATES=3,$(TEST_DIR)/unit_sort_small,$(SEED),)
+
+test-unit-link: venv
+	$(call run_cocotb,pjt_link,$(LINK_FILES),test_link,dv/tests/unit,,$(TEST_DIR)/unit_link,$(SEED),)
+
+test-unit-tag: venv
+	$(call run_cocotb,pjt_tag_tb,$(TAG_FILES),test_tag,dv/tests/unit,,$(TEST_DIR)/unit_tag,$(SEED),)
 
 test-model: venv
 	@mkdir -p $(TEST_DIR)/model
