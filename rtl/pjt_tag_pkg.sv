@@ -29,9 +29,9 @@ package pjt_tag_pkg;
   localparam int unsigned HELD_ACTS = CONV_OUTPUTS - CONV_POSITIONS;
   localparam int unsigned DENSE_TAPS = CONV_CHANNELS;
 
-  // Four products of 8 by 8 bits never leave 18 signed bits, so every MAC
-  // partial is kept at that width and widened in the combine units.
-  localparam int unsigned PARTIAL_W = ACT_W + WEIGHT_W + 2;
+  // Every MAC keeps its own 24-bit accumulator, as the block is specified,
+  // although its four taps never leave 18 signed bits.
+  localparam int unsigned PARTIAL_W = ACC_W;
   localparam int unsigned SUM_W = ACC_W + 1;
 
   // ---------------------------------------------------------------------------
