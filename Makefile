@@ -10,6 +10,7 @@ SEED      ?= 1
 CLUSTER_F  = rtl/build_cluster.f
 TAG_F      = rtl/build_tag.f
 CHECK_F    = rtl/checkers.f
+CHECK_TAG_F = rtl/checkers_tag.f
 
 include tools/sim.mk
 
@@ -66,9 +67,23 @@ LINK_FILES = $(UNIT_PKG) rtl/pjt_link_rx.sv rtl/pjt_link_timer.sv rtl/pjt_link_r
              rtl/checkers/pjt_link_timer_checker.sv rtl/checkers/pjt_link_checker.sv
 SORT_FILES = $(UNIT_PKG) rtl/pjt_sort_network.sv rtl/pjt_sort.sv rtl/checkers/pjt_sort_checker.sv
 TAG_FILES  = $(UNIT_PKG) $(filter rtl/pjt_map.sv rtl/pjt_tag%,$(shell grep -v '^//' $(TAG_F))) \
-             rtl/checkers/pjt_map_checker.sv rtl/checkers/pjt_tag_checker.sv dv/tests/unit/pjt_tag_tb.sv
+             $(filter rtl/checkers/pjt_map% rtl/checkers/pjt_tag%,$(shell cat $(CHECK_TAG_F))) \
+             dv/tests/unit/pjt_tag_tb.sv
 
-TEST_TARGETS = test-model test-unit-sort test-unit-sort-small test-unit-link test-unit-tag
+TOP_BOTH     = test_top_corners test_top_links test_top_timer test_top_config test_top_random \
+               test_top_random_faults
+TOP_TAG_ONLY = test_top_tag
+TOP_TARGETS  = $(foreach m,$(TOP_BOTH),top-cluster-$(m) top-tag-$(m)) \
+               $(foreach m,$(TOP_TAG_ONLY),top-tag-$(m))
+
+TEST_TARGETS = test-model test-unit-sort test-unit-sort-small test-unit-link test-unit-tag \
+               $(TOP_TARGETS)
+
+top-cluster-%: venv
+	$(call run_cocotb,pjt_top,-f $(CLUSTER_F) -f $(CHECK_F),$*,dv/tests/top,TAG_BUILD=0,$(TEST_DIR)/cluster_$*,$(SEED),)
+
+top-tag-%: venv
+	$(call run_cocotb,pjt_top,-f $(TAG_F) -f $(CHECK_TAG_F),$*,dv/tests/top,TAG_BUILD=1,$(TEST_DIR)/tag_$*,$(SEED),)
 
 test-unit-sort: venv
 	$(call run_cocotb,pjt_sort,$(SORT_FILES),test_sort,dv/tests/unit,NUM_RINGS=14 NUM_CANDIDATES=9,$(TEST_DIR)/unit_sort,$(SEED),)

@@ -11,6 +11,3 @@ rtl/checkers/pjt_seed_checker.sv
 // sort out
 rtl/checkers/pjt_sort_checker.sv
 rtl/checkers/pjt_out_checker.sv
-// map tag
-rtl/checkers/pjt_map_checker.sv
-rtl/checkers/pjt_tag_checker.sv
