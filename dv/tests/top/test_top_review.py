@@ -9,8 +9,8 @@ from pjt_model import cluster, crc_words, network_score, patches
 from pjt_tb import Scenario, run_scenario
 from pjt_tb.scoreboard import header_fields, jet_fields
 from pjt_tb.stimulus import (ALIGN_COUNT, APPLY_HOLD, BIASES, CONTROL, CRC_COUNT, CROSSING, DRAIN,
-                             INCOMPLETE_COUNT, LINKS, ORBIT_ERROR_COUNT, RESYNC, SEED_THRESHOLD, STATUS,
-                             TAG_BIAS, TAG_SHIFT, TAG_WEIGHT, WEIGHTS, ApbOp)
+                             HEADER_DELAY, INCOMPLETE_COUNT, LINKS, ORBIT_ERROR_COUNT, RESYNC,
+                             SEED_THRESHOLD, STATUS, TAG_BIAS, TAG_SHIFT, TAG_WEIGHT, WEIGHTS, ApbOp)
 
 HOLD_LIMIT = 48
 TAG_JETS = 4
@@ -34,6 +34,21 @@ class ReviewScenario(Scenario):
         super().__init__(*args, **options)
         self.stale_bc = {}
 
+    def network_writes(self, cycle=None, shifts=(10, 7, 6)):
+        # Mostly positive weights keep the scores off 0 and 255, so sets differ
+        weights = np.concatenate([self.rng.integers(-24, 48, 72), self.rng.integers(-16, 40, 144),
+                                  self.rng.integers(8, 64, 4)])
+        biases = np.concatenate([self.rng.integers(-300, 300, 8), self.rng.integers(-200, 200, 1)])
+        ops = []
+        for word in range(WEIGHTS // 4):
+            value = sum((int(weights[4 * word + lane]) & 0xFF) << (8 * lane) for lane in range(4))
+            ops.append(ApbOp(True, TAG_WEIGHT + 4 * word, value, cycle=cycle, label="weight"))
+        for index in range(BIASES):
+            ops.append(ApbOp(True, TAG_BIAS + 4 * index, int(biases[index]) & 0xFFFF, cycle=cycle, label="bias"))
+        shift = shifts[0] | (shifts[1] << 8) | (shifts[2] << 16)
+        ops.append(ApbOp(True, TAG_SHIFT, shift, cycle=cycle, label="shift"))
+        return ops
+
     def stale_bunch_counter(self, link, n, value):
         self.stale_bc[(link, n)] = value
         self.frame_cache.pop(n, None)
@@ -54,11 +69,6 @@ def relock_after(run, resync_cycle):
     """First crossing whose lock marker falls after the drain of a resync."""
     first = -(-(resync_cycle + 2 + DRAIN + 10 - run.origin - 2 - run.extra) // CROSSING) + 1
     return run.lock(first)
-
-
-def unheld_write(addr, data, label):
-    op = ApbOp(True, addr, data, label=label)
-    return op
 
 
 def follow(run, op, cycle):
@@ -134,6 +144,7 @@ def seen_scores(frame):
 # -----------------------------------------------------------------------------
 def one_wait_state(board, op):
     done = getattr(op, "done", None)
+    board.notes.append(f"{op.label}: setup in cycle {op.cycle}, ready in cycle {done}")
     if done is None:
         return [f"{op.label}: access from cycle {op.cycle} never completed"]
     if done != op.cycle + 2 or board.recorder.pready[op.cycle + 1]:
@@ -144,6 +155,8 @@ def one_wait_state(board, op):
 
 def held_until_window_closes(board, op, window_start):
     done = getattr(op, "done", None)
+    board.notes.append(f"{op.label}: setup in cycle {op.cycle}, ready in cycle {done}, "
+                       f"window opened in cycle {window_start}")
     if done is None:
         return [f"{op.label}: held write from cycle {op.cycle} never completed"]
     errors = []
@@ -204,8 +217,10 @@ def expect_registers(table):
 
 
 def resync_cycles(board):
-    return [cycle for cycle, addr, value, strobe in board.recorder.writes
-            if (addr & 0xFFC) == CONTROL and value & RESYNC and strobe & 1]
+    cycles = [cycle for cycle, addr, value, strobe in board.recorder.writes
+              if (addr & 0xFFC) == CONTROL and value & RESYNC and strobe & 1]
+    board.notes.append(f"resync writes completed in cycles {cycles}")
+    return cycles
 
 
 def status_check(op, want, label):
@@ -364,14 +379,14 @@ async def test_slot_lost_word_0(dut):
 # -----------------------------------------------------------------------------
 ORBIT_START = 24
 HELD_WEIGHT_WORD = 54
-HELD_WEIGHT_VALUE = 0x40C0817F
+HELD_WEIGHT_VALUE = 0x3C083010
 
 
 @cocotb.test()
 async def test_resync_in_crossing_0(dut):
     run = review_scenario(dut, "resync_in_crossing_0", crossings=10, skew=20, orbit=None)
     old = network_params(run.setup)
-    ops = run.network_writes(shifts=(6, 8, 5)) if run.tag_build else []
+    ops = run.network_writes(shifts=(9, 8, 7)) if run.tag_build else []
     ops.append(ApbOp(True, SEED_THRESHOLD, 20, label="threshold"))
     run.burst(run.start(2), ops)
     new = network_params(ops, old)
@@ -396,9 +411,10 @@ async def test_resync_in_crossing_0(dut):
         resyncs = resync_cycles(board)
         if not resyncs or not first <= resyncs[0] < first + CROSSING:
             errors.append(f"resync completed in cycles {resyncs}, planned in crossing 0 from cycle {first}")
-        frames = [frame for frame in board.frames if first < frame[0] - 0 and frame[0] < run.start(relock)]
-        if len(frames) != 1:
-            errors.append(f"{len(frames)} frames between crossing 0 and the relock, expected crossing 0 only")
+        headers = [frame[0] for frame in board.frames
+                   if first + HEADER_DELAY[run.tag_build] <= frame[0] < run.start(relock)]
+        if headers != [first + HEADER_DELAY[run.tag_build]]:
+            errors.append(f"frames at {headers} after crossing 0 started, expected crossing 0 only")
         return errors
 
     def scores(board):
@@ -428,7 +444,7 @@ async def test_resync_in_crossing_0(dut):
 async def test_resync_before_crossing_0(dut):
     run = review_scenario(dut, "resync_before_crossing_0", crossings=10, skew=20, delay=40, orbit=None)
     old = network_params(run.setup)
-    ops = run.network_writes(shifts=(6, 8, 5)) if run.tag_build else []
+    ops = run.network_writes(shifts=(9, 8, 7)) if run.tag_build else []
     ops.append(ApbOp(True, SEED_THRESHOLD, 20, label="threshold"))
     run.burst(run.start(2), ops)
     new = network_params(ops, old)
@@ -439,9 +455,9 @@ async def test_resync_before_crossing_0(dut):
     marker = run.marker_cycle(ORBIT_START)
     status_pending = ApbOp(False, STATUS, label="status with marker pending")
     run.burst(marker + 4, [status_pending])
-    run.resync(first - 20)
+    run.resync(first - 12)
     weight = follow(run, ApbOp(True, TAG_WEIGHT + 4 * HELD_WEIGHT_WORD, HELD_WEIGHT_VALUE,
-                               label="weight after dropping resync"), first - 17)
+                               label="weight after dropping resync"), first - 9)
     status_drain = follow(run, ApbOp(False, STATUS, label="status in drain"), first + 10)
     after = network_params([weight], new)
     relock = relock_after(run, first)
@@ -450,7 +466,7 @@ async def test_resync_before_crossing_0(dut):
         run.set_map(n, *four_jet_map(n))
 
     run.checks.append(lambda board: one_wait_state(board, weight))
-    run.checks.append(status_check(status_pending, {"PENDING": 1, "LOCKED": 1, "EPOCH": 1},
+    run.checks.append(status_check(status_pending, {"MARKER_PENDING": 1, "LOCKED": 1, "EPOCH": 1},
                                    "marker pending"))
     run.checks.append(status_check(status_drain, {"LOCKED": 0, "DRAINING": 1, "MARKER_PENDING": 0,
                                                   "WEIGHT_HOLD": 0, "EPOCH": 1}, "drain"))
@@ -461,7 +477,8 @@ async def test_resync_before_crossing_0(dut):
 
     def dropped(board):
         errors = []
-        late = [frame[0] for frame in board.frames if first <= frame[0] - 28 < run.start(relock)]
+        late = [frame[0] for frame in board.frames
+                if first + HEADER_DELAY[run.tag_build] <= frame[0] < run.start(relock)]
         if late:
             errors.append(f"frames with headers in cycles {late} after the dropping resync")
         return errors
@@ -493,7 +510,7 @@ async def test_resync_before_crossing_0(dut):
 async def test_held_write_resync_in_tagger(dut):
     run = review_scenario(dut, "held_write_resync", crossings=12, skew=20, orbit=None)
     old = network_params(run.setup)
-    ops = run.network_writes(shifts=(6, 8, 5)) if run.tag_build else []
+    ops = run.network_writes(shifts=(9, 8, 7)) if run.tag_build else []
     run.burst(run.start(2), ops + [ApbOp(True, SEED_THRESHOLD, 20, label="threshold")])
     new = network_params(ops, old)
     run.orbit_marker(ORBIT_START)
@@ -538,11 +555,11 @@ async def test_held_write_resync_in_tagger(dut):
                 errors.append(f"crossing {n}: header {header}, expected bc {want_bc} and a full frame")
         last = max(started)
         stray = [frame[0] for frame in board.frames
-                 if run.start(last) < frame[0] - 14 and frame[0] < run.start(relock)]
+                 if run.start(last) + HEADER_DELAY[run.tag_build] < frame[0] < run.start(relock)]
         if stray:
             errors.append(f"frames at {stray} after the last started crossing {last}")
         headers = [frame[0] for frame in board.frames if frame[0] >= run.start(relock)]
-        want = [run.start(n) + (52 if run.tag_build else 28) for n in range(relock, relock + len(headers))]
+        want = [run.start(n) + HEADER_DELAY[run.tag_build] for n in range(relock, relock + len(headers))]
         if headers != want or len(headers) < 10:
             errors.append(f"after relock frames at {headers[:14]}, expected one per crossing at {want[:14]}")
         return errors
