@@ -76,11 +76,19 @@ TOP_TAG_ONLY = test_top_tag
 TOP_TARGETS  = $(foreach m,$(TOP_BOTH),top-cluster-$(m) top-tag-$(m)) \
                $(foreach m,$(TOP_TAG_ONLY),top-tag-$(m))
 
+RANDOM_STATE_TARGETS = random-state-cluster-test_top_links random-state-tag-test_top_links
+
 TEST_TARGETS = test-model test-unit-sort test-unit-sort-small test-unit-link test-unit-tag \
-               $(TOP_TARGETS)
+               $(TOP_TARGETS) $(RANDOM_STATE_TARGETS)
 
 top-cluster-%: venv
 	$(call run_cocotb,pjt_top,-f $(CLUSTER_F) -f $(CHECK_F),$*,dv/tests/top,TAG_BUILD=0,$(TEST_DIR)/cluster_$*,$(SEED),)
+
+random-state-cluster-%: venv
+	$(call run_cocotb,pjt_top,-f $(CLUSTER_F) -f $(CHECK_F),$*,dv/tests/top,TAG_BUILD=0,$(TEST_DIR)/random_state_cluster_$*,$(SEED),$(call SIM_RANDOM_STATE,$(SEED),pjt_top))
+
+random-state-tag-%: venv
+	$(call run_cocotb,pjt_top,-f $(TAG_F) -f $(CHECK_TAG_F),$*,dv/tests/top,TAG_BUILD=1,$(TEST_DIR)/random_state_tag_$*,$(SEED),$(call SIM_RANDOM_STATE,$(SEED),pjt_top))
 
 top-tag-%: venv
 	$(call run_cocotb,pjt_top,-f $(TAG_F) -f $(CHECK_TAG_F),$*,dv/tests/top,TAG_BUILD=1,$(TEST_DIR)/tag_$*,$(SEED),)
