@@ -2,6 +2,7 @@
 # env.py : environment and the test that runs one scenario
 # =============================================================================
 import cocotb
+from cocotb.triggers import ClockCycles
 from pyuvm import ConfigDB, uvm_env, uvm_root, uvm_test
 
 from .agents import ApbAgent, LinkAgent, MarkerAgent, Recorder, ResetAgent, Timebase
@@ -10,6 +11,9 @@ from .sequences import ApbSeq, StreamSeq, readback_ops
 from .stimulus import DRAIN, RESET_CYCLES
 
 SETTLE = 40
+
+# Cycles allowed beyond the scenario before the run counts as hung
+WATCHDOG_MARGIN = 2000
 
 
 class PjtEnv(uvm_env):
@@ -68,12 +72,20 @@ class PjtTest(uvm_test):
 _RUN = {}
 
 
+async def cycle_watchdog(dut, limit):
+    await ClockCycles(dut.clk, limit)
+    raise TimeoutError(f"cycle watchdog: the scenario ran past {limit} cycles")
+
+
 async def run_scenario(dut, scenario):
     """Run one scenario on the top level and fail on any mismatch."""
     scenario.finish()
     test = type(f"PjtTest_{scenario.name}", (PjtTest,), {"scenario": scenario})
     _RUN.clear()
+    limit = scenario.end_cycle + DRAIN + SETTLE + WATCHDOG_MARGIN
+    watchdog = cocotb.start_soon(cycle_watchdog(dut, limit))
     await uvm_root().run_test(test)
+    watchdog.cancel()
     board = _RUN["test"].env.scoreboard
     for note in board.notes:
         dut._log.info(note)
