@@ -1,0 +1,262 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py : run the mutant table against its tests
+# =============================================================================
+"""Apply each mutant to a copy of the RTL and run the test that should catch it.
+
+Every test first runs once on an unmutated copy. A mutant counts as killed only
+when its test passes unmutated and fails on the mutant after the design has
+built. Build errors and wall-clock time-outs are reported, never counted.
+"""
+import argparse
+import os
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+HERE = Path(__file__).resolve().parent
+TABLE = HERE / "mutants.tsv"
+WAIVERS = HERE / "waivers.tsv"
+MAX_WAIVERS = 2
+
+# Unit targets take their file list from this Makefile variable
+UNIT_FILES = {
+    "test-unit-link": "LINK_FILES",
+    "test-unit-sort": "SORT_FILES",
+    "test-unit-tag": "TAG_FILES",
+}
+
+# Top-level modules and their build
+TAG_MODULES = {"test_top_tag"}
+
+
+# -----------------------------------------------------------------------------
+# Table and waivers
+# -----------------------------------------------------------------------------
+def read_tsv(path: Path) -> list[dict]:
+    if not path.is_file():
+        return []
+    lines = [line for line in path.read_text().splitlines() if line.strip() and not line.startswith("#")]
+    if not lines:
+        return []
+    header = lines[0].split("\t")
+    return [dict(zip(header, line.split("\t"))) for line in lines[1:]]
+
+
+def make_variable(name: str) -> list[str]:
+    result = subprocess.run(
+        ["make", "-s", "--no-print-directory", "--eval", "mutants-print-%: ; @echo $($*)", f"mutants-print-{name}"],
+        cwd=ROOT, capture_output=True, text=True, check=True)
+    return result.stdout.split()
+
+
+# -----------------------------------------------------------------------------
+# Copy and mutate
+# -----------------------------------------------------------------------------
+def copy_rtl(work: Path) -> Path:
+    if work.exists():
+        shutil.rmtree(work)
+    copy = work / "rtl"
+    shutil.copytree(ROOT / "rtl", copy)
+    prefix = os.path.relpath(copy, ROOT)
+    for listing in copy.glob("*.f"):
+        lines = []
+        for line in listing.read_text().splitlines():
+            if line.startswith("rtl/"):
+                line = f"{prefix}/{line[4:]}"
+            elif line.startswith("-f rtl/"):
+                line = f"-f {prefix}/{line[7:]}"
+            lines.append(line)
+        listing.write_text("\n".join(lines) + "\n")
+    return copy
+
+
+def apply(copy: Path, row: dict) -> str | None:
+    """Apply the one-line change; return the reason when it cannot be."""
+    path = copy / Path(row["file"]).relative_to("rtl")
+    if not path.is_file():
+        return f"{row['file']} is gone"
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines):
+        return f"{row['file']} has only {len(lines)} lines"
+    current = lines[number - 1]
+    if current.split("//", 1)[0].strip() != row["old"]:
+        return f"line {number} now reads: {current.strip()}"
+    indent = current[:len(current) - len(current.lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return None
+
+
+# -----------------------------------------------------------------------------
+# Test commands
+# -----------------------------------------------------------------------------
+def command(row: dict, copy: Path, work: Path, seed: str) -> list[str]:
+    prefix = os.path.relpath(copy, ROOT)
+    build = os.path.relpath(work, ROOT)
+    target, module = row["target"], row["module"]
+    if target in UNIT_FILES:
+        variable = UNIT_FILES[target]
+        files = [f"{prefix}/{name[4:]}" if name.startswith("rtl/") else name for name in make_variable(variable)]
+        return ["make", "--no-print-directory", target, f"{variable}={' '.join(files)}",
+                f"TEST_DIR={build}/test", f"SEED={seed}"]
+    if target == "sim":
+        tag = module in TAG_MODULES
+        listing = "build_tag.f" if tag else "build_cluster.f"
+        return ["make", "--no-print-directory", "sim", "SIM_TOP=pjt_top",
+                f"SIM_FILES=-f {prefix}/{listing} -f {prefix}/checkers.f", f"SIM_MODULE={module}",
+                "SIM_PATH=dv/tests/top", f"SIM_PARAMS=TAG_BUILD={int(tag)}", f"SIM_BUILD={build}/test/sim",
+                f"SEED={seed}"]
+    raise ValueError(f"{row['id']}: unknown target {target}")
+
+
+def built(work: Path) -> bool:
+    """The design elaborated when cocotb started or wrote results."""
+    for log in work.glob("test/*/sim.log"):
+        text = log.read_text(errors="replace")
+        if "Running tests" in text or "cocotb.regression" in text:
+            return True
+    return any(work.glob("test/*/results.xml"))
+
+
+def first_error(work: Path) -> str:
+    for log in work.glob("test/*/sim.log"):
+        for line in log.read_text(errors="replace").splitlines():
+            if "error" in line.lower():
+                return line.strip()[:160]
+    return ""
+
+
+def run_one(row: dict, seed: str, timeout: float) -> dict:
+    work = ROOT / "build" / "mutants" / row["id"]
+    copy = copy_rtl(work)
+    if not row["id"].startswith("base_"):
+        reason = apply(copy, row)
+        if reason:
+            return dict(row, result="line gone", seconds=0.0, note=reason)
+    argv = command(row, copy, work, seed)
+    (work / "command.txt").write_text(" ".join(f"'{arg}'" if " " in arg else arg for arg in argv) + "\n")
+    start = time.monotonic()
+    with open(work / "make.log", "w") as log:
+        process = subprocess.Popen(argv, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+    seconds = time.monotonic() - start
+    if code is None:
+        return dict(row, result="time-out", seconds=seconds, note=f"no verdict in {timeout:.0f} s")
+    if code == 0:
+        return dict(row, result="survived", seconds=seconds, note="")
+    if not built(work):
+        return dict(row, result="no build", seconds=seconds, note=first_error(work))
+    return dict(row, result="killed", seconds=seconds, note="")
+
+
+# -----------------------------------------------------------------------------
+# Report
+# -----------------------------------------------------------------------------
+def write_report(path: Path, results: list[dict], baselines: dict, waivers: dict, excluded: list[str]) -> int:
+    lines = ["# Mutation run", ""]
+    lines.append("Each test ran once unmutated before its mutants.")
+    lines.append("")
+    lines.append("| Test | Unmutated | Seconds |")
+    lines.append("|------|-----------|---------|")
+    for key, base in sorted(baselines.items()):
+        verdict = "passes" if base["result"] == "survived" else f"fails ({base['result']})"
+        lines.append(f"| {key[0]} {key[1]} | {verdict} | {base['seconds']:.0f} |")
+    lines.append("")
+    counts = {}
+    failing = []
+    lines.append("The mutants and their results are listed below.")
+    lines.append("")
+    lines.append("| Id | Unit | Line | Class | Change | Test | Result | Seconds | Note |")
+    lines.append("|----|------|------|-------|--------|------|--------|---------|------|")
+    for row in results:
+        result = row["result"]
+        note = row.get("note", "")
+        if result == "survived" and row["id"] in waivers:
+            result = "survived, waived"
+            note = waivers[row["id"]]
+        counts[result] = counts.get(result, 0) + 1
+        if result not in ("killed", "survived, waived"):
+            failing.append(row["id"])
+        change = f"`{row['old']}` to `{row['new']}`".replace("|", "\\|")
+        lines.append(f"| {row['id']} | {row['unit']} | {row['file']}:{row['line']} | {row['class']} | {change} | "
+                     f"{row['module']} | {result} | {row['seconds']:.0f} | {note.replace('|', '/')} |")
+    lines.append("")
+    total = len(results)
+    summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
+    lines.append(f"Of {total} mutants run: {summary}.")
+    if excluded:
+        lines.append(f"Rows not run (unit not selected): {', '.join(excluded)}.")
+    if failing:
+        lines.append(f"Rows that are neither killed nor waived: {', '.join(failing)}.")
+    path.write_text("\n".join(lines) + "\n")
+    return 1 if failing else 0
+
+
+def main() -> int:
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--units", default=os.environ.get("MUTANT_UNITS", ""),
+                        help="run only the rows of these units (space separated)")
+    parser.add_argument("--ids", default="", help="run only these rows (space separated)")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=float, default=900.0, help="wall-clock limit of one test run, s")
+    parser.add_argument("--seed", default="1")
+    arguments = parser.parse_args()
+
+    rows = read_tsv(TABLE)
+    if not rows:
+        print(f"{TABLE} has no rows")
+        return 1
+    waivers = {row["id"]: row["reason"] for row in read_tsv(WAIVERS)}
+    if len(waivers) > MAX_WAIVERS:
+        print(f"{WAIVERS.name} holds {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+        return 1
+    units = set(arguments.units.split())
+    ids = set(arguments.ids.split())
+    selected = [row for row in rows if (not units or row["unit"] in units) and (not ids or row["id"] in ids)]
+    excluded = [row["id"] for row in rows if row not in selected]
+    if not selected:
+        print("no row selected")
+        return 1
+
+    tests = sorted({(row["target"], row["module"]) for row in selected})
+    base_rows = [{"id": "base", "target": target, "module": module} for target, module in tests]
+    with ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+        base_results = []
+        for base in base_rows:
+            name = f"base_{base['module']}"
+            base_results.append(pool.submit(run_one, dict(base, id=name), arguments.seed, arguments.timeout))
+        baselines = {}
+        for base, future in zip(base_rows, base_results):
+            baselines[(base["target"], base["module"])] = future.result()
+            print(f"unmutated {base['module']}: {'passes' if future.result()['result'] == 'survived' else 'FAILS'}")
+        runnable = [row for row in selected if baselines[(row["target"], row["module"])]["result"] == "survived"]
+        futures = {row["id"]: pool.submit(run_one, row, arguments.seed, arguments.timeout) for row in runnable}
+        results = []
+        for row in selected:
+            if row["id"] in futures:
+                result = futures[row["id"]].result()
+            else:
+                result = dict(row, result="test fails unmutated", seconds=0.0, note="")
+            print(f"{row['id']}  {row['unit']:7} {row['module']:17} {result['result']}")
+            results.append(result)
+
+    report = ROOT / "build" / "mutants" / "report.md"
+    status = write_report(report, results, baselines, waivers, excluded)
+    print(f"report: {report.relative_to(ROOT)}")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
