@@ -1,0 +1,172 @@
+.. ============================================================================
+.. design_review.rst : review findings and the tests that cover them
+.. ============================================================================
+
+====================
+Design Review Record
+====================
+
+1 First Review of the Plan
+==========================
+
+The plan was reviewed against the requirements by working concrete cases
+through it: operations meeting on one state, full stores, errors and resets
+in mid-operation, and the budgets. The findings and their resolution are
+listed in the following table. The last column names the test or run that
+covers each finding, or says that none exists yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 26 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Tag build: the veto flags of a jet were read by position at beat
+       time, after crossing N+2 had started to rewrite that half of the veto
+       map, so frames carried the flags of another crossing.
+     - serious
+     - The six flags are read in the clock after the top six is final and
+       held with the jet list, in both builds (interface 6.4).
+     - ``test_top_tag.test_veto_on_consecutive_crossings`` (tag build),
+       with the veto flag of every jet compared with the model in all
+       top-level tests
+   * - 2
+     - Links run at full occupancy, so after a mid-traffic reset or a lost
+       word a receiver that waits for an idle gap never finds word 0 again.
+     - serious
+     - CRC-based frame hunting with a one-word slip. A lost word keeps the
+       phase (interface 3.3).
+     - ``test_top_links.test_reset_mid_traffic``, ``test_lost_word`` and
+       ``test_link_slip`` in both builds, and the link unit tests
+       ``framing_from_reset``, ``link_slip`` and ``crc_errors``
+   * - 3
+     - An orbit of 101 crossings makes crossings 100 and 0 share buffer slot
+       0, so the last frame of every orbit is empty.
+     - serious
+     - Orbits must be a multiple of 4 crossings. Other markers are orbit
+       errors (interface 4.2).
+     - ``test_top_timer.test_orbit_of_101``, and the random runs of
+       ``test_top_random`` with orbits of a multiple of 4 crossings
+   * - 4
+     - A link masked from the next orbit and bad in the last crossing of the
+       old orbit is read unmasked but judged with the new mask, so corrupted
+       jets leave unflagged. Veto fraction, shifts and the header mask split
+       the same way.
+     - serious
+     - Every crossing carries a configuration epoch. Small parameters have
+       two banks, and weights load per layer at first use (interface 9.3).
+     - ``test_top_config.test_shadow_writes_at_marker`` in both builds
+       and ``test_top_tag.test_weight_update_across_marker``
+   * - 5
+     - Word 13 lost on a link leaves the stale good flag of the crossing
+       four earlier in the slot, so stale data passes as good.
+     - serious
+     - Word 0 clears the good flag, and only a good word 13 of a complete
+       frame sets it (interface 3.4).
+     - ``test_top_links.test_lost_word_13`` and
+       ``test_lost_words_7_to_13`` in both builds
+   * - 6
+     - A resync between an accepted marker and crossing 0 left a held weight
+       write waiting for a load that never came, so the APB port hung.
+     - serious
+     - The apply is made at the start of crossing 0, a resync before it
+       drops the marker, and a started crossing always completes its layer
+       loads (interface 4.4, 9.3, 9.4).
+     - ``test_top_review.test_held_write_resync_in_tagger`` and
+       ``test_resync_in_crossing_0`` (tag build)
+   * - 7
+     - The final top six exists for one clock, and the tagger fetched jets 2
+       to 4 later from a register holding the next crossing's ring 0.
+     - minor
+     - The output unit and the tagger capture the list on its valid pulse.
+     - ``test_top_random`` and ``test_top_random_faults`` in the tag
+       build, which compare every frame with the model
+   * - 8
+     - A three-entry output store overflows when the tag latency is near 49.
+     - minor
+     - The store holds four crossings, with an overflow assertion.
+     - The store overflow assertion of the output checker, bound in every
+       simulation
+   * - 9
+     - A marker in the middle of 60 weight writes applies half a weight set.
+     - minor
+     - The APPLY_HOLD control bit (interface 9.3).
+     - ``test_top_tag.test_weight_update_across_marker``, with and
+       without APPLY_HOLD
+   * - 10
+     - Alignment delay 0 would read crossing 0 in the marker's own cycle.
+     - minor
+     - The delay counts from the registered marker (interface 4.1).
+     - ``test_top_timer.test_align_delay_minimum`` and
+       ``test_align_delay_maximum``, and the link unit tests
+       ``align_delay_minimum`` and ``align_delay_maximum``
+   * - 11
+     - The slot tags of a dead link are never written, so the verdict reads
+       uninitialised storage.
+     - minor
+     - Tags, tag valid bits and good flags are reset flops outside the
+       storage wrapper (interface 3.4).
+     - ``test_top_links.test_dead_link_masked`` and
+       ``test_dead_link_unmasked``, also run from a random start state
+       (``make test`` target ``random-state-cluster-test_top_links``)
+   * - 12
+     - The map as one 8,064-bit array would become a one-port macro that
+       cannot write a ring and read a patch in one clock.
+     - minor
+     - Each half is its own flop array.
+     - ``make synth``: the tag build netlist contains no memory macro
+   * - 13
+     - The tag to cluster area ratio was estimated at 2.38 to 2.57 against a
+       limit of 2.5.
+     - risk
+     - Synthesize the MAC array and the map as soon as they exist.
+     - ``make synth``: ratio 2.38 against the limit of 2.50
+
+2 Second Review of the Plan
+===========================
+
+A second reading of the plan produced the cases in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 26 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 14
+     - APPLY_HOLD set after one apply: the next accepted marker toggled the
+       epoch without loading the bank, so the orbit ran with the parameters
+       of two orbits earlier, and a weight write waited for a load that the
+       hold suppressed, locking the APB port.
+     - serious
+     - APPLY_HOLD is sampled at the apply point. When it is set the epoch
+       stays, nothing is loaded and no hold window opens (interface 9.3).
+     - ``test_top_review.test_apply_hold_after_apply`` in both builds
+   * - 15
+     - A corrupted bunch counter in word 0, or a lost word 0, pointed the
+       frame at the slot of an earlier, unread crossing, so a good crossing
+       was destroyed or passed with another crossing's data.
+     - serious
+     - In sync the slot comes from a local frame counter, word 0 always
+       clears that slot's good flag, and the received counter is only the
+       tag (interface 3.4).
+     - ``test_top_review.test_slot_wrong_bc_crc_recomputed``,
+       ``test_slot_wrong_bc_crc_stale`` and ``test_slot_lost_word_0`` in
+       both builds
+   * - 16
+     - A resync after crossing 0 had loaded new convolution weights let it
+       finish with old dense and output weights, or released the write hold
+       so that the shadows changed before the later loads.
+     - serious
+     - The apply happens only when crossing 0 starts. A resync before that
+       drops the marker, and after it every layer load completes while the
+       hold window stays closed to weight writes (interface 4.4, 9.4).
+     - ``test_top_review.test_resync_in_crossing_0`` and
+       ``test_resync_before_crossing_0``
