@@ -25,8 +25,9 @@ module pjt_tag_weights
   // ---------------------------------------------------------------------------
   // Layer state
   // ---------------------------------------------------------------------------
-  // A layer copies the shadow when it has never loaded since reset or when
-  // its next crossing carries another epoch.
+  // A layer copies the shadow when its next crossing carries another epoch.
+  // Epoch 0 before the first apply runs with the weights' reset value of
+  // zero, so a first load in the reset epoch clears the copy instead.
   logic conv_loaded_q;
   logic conv_epoch_q;
   logic dense_loaded_q;
@@ -36,12 +37,19 @@ module pjt_tag_weights
   logic conv_copy;
   logic dense_copy;
   logic output_copy;
+  logic conv_clear;
+  logic dense_clear;
+  logic output_clear;
 
   assign conv_copy = weights_conv_load && (!conv_loaded_q || (conv_epoch_q != weights_conv_epoch));
   assign dense_copy  = weights_dense_load &&
                        (!dense_loaded_q || (dense_epoch_q != weights_dense_epoch));
   assign output_copy = weights_output_load &&
                        (!output_loaded_q || (output_epoch_q != weights_output_epoch));
+
+  assign conv_clear = !conv_loaded_q && (conv_epoch_q == weights_conv_epoch);
+  assign dense_clear = !dense_loaded_q && (dense_epoch_q == weights_dense_epoch);
+  assign output_clear = !output_loaded_q && (output_epoch_q == weights_output_epoch);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -65,7 +73,7 @@ module pjt_tag_weights
         output_loaded_q <= 1'b1;
         output_epoch_q  <= weights_output_epoch;
       end
-      weights_output_loaded <= output_copy;
+      weights_output_loaded <= output_copy && !output_clear;
     end
   end
 
@@ -74,13 +82,13 @@ module pjt_tag_weights
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (conv_copy) begin
-      weights_conv <= regs_tag_weight[CONV_WEIGHTS-1:0];
+      weights_conv <= conv_clear ? '0 : regs_tag_weight[CONV_WEIGHTS-1:0];
     end
     if (dense_copy) begin
-      weights_dense <= regs_tag_weight[DENSE_BASE+:DENSE_WEIGHTS];
+      weights_dense <= dense_clear ? '0 : regs_tag_weight[DENSE_BASE+:DENSE_WEIGHTS];
     end
     if (output_copy) begin
-      weights_output <= regs_tag_weight[OUTPUT_BASE+:OUTPUT_WEIGHTS];
+      weights_output <= output_clear ? '0 : regs_tag_weight[OUTPUT_BASE+:OUTPUT_WEIGHTS];
     end
   end
 
