@@ -107,25 +107,32 @@ def build_plan(rng):
     normal = [Parameters(rng, (8, 8, 5)), Parameters(rng, (9, 7, 6)),
               Parameters(rng, (7, 9, 4)), Parameters(rng, (0, 23, 31))]
     normal[3].biases = rng.integers(-40, 40, 9)
+    reset_params = Parameters(rng, (0, 0, 0))
+    reset_params.weights[:] = 0
+    reset_params.biases[:] = 0
     crossings = []
     start = 20
-    epoch = 0
     segments = [
-        # (count, epoch, parameter set, gap before the segment)
-        (12, 0, 0, 0),
-        (10, 1, 1, 0),
-        (8, 0, 2, 0),
-        (6, 1, 3, 40),
-        (6, 0, 0, 23),
+        # (count, epoch, parameter set, gap before the segment); the first
+        # segment runs in the reset epoch, before any apply, on the reset
+        # values of every parameter whatever the shadows hold
+        (4, 0, None, 0),
+        (12, 1, 0, 0),
+        (10, 0, 1, 0),
+        (8, 1, 2, 0),
+        (6, 0, 3, 40),
+        (6, 1, 0, 23),
     ]
     epoch_starts = []
     for count, epoch, params, gap in segments:
         start += gap
-        epoch_starts.append((len(crossings), normal[params]))
+        chosen = reset_params if params is None else normal[params]
+        if params is not None:
+            epoch_starts.append((len(crossings), chosen))
         for _ in range(count):
             index = len(crossings)
             crossing = Crossing(rng, index, start, epoch, edge=(index % 5 == 3))
-            crossing.params = normal[params]
+            crossing.params = chosen
             crossings.append(crossing)
             start += PERIOD
     return crossings, epoch_starts
@@ -149,7 +156,7 @@ async def tag_scores_match_reference(dut):
     dut.map_regions.value = 0
     dut.sort_valid.value = 0
     dut.sort_top.value = 0
-    dut.weights.value = 0
+    dut.weights.value = pack_weights(rng.integers(-128, 128, ref.WEIGHTS))
     dut.banks.value = 0
     for _ in range(3):
         await FallingEdge(dut.clk)
