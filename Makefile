@@ -70,7 +70,8 @@ TAG_FILES  = $(UNIT_PKG) $(filter rtl/pjt_map.sv rtl/pjt_tag%,$(shell grep -v '^
              $(filter rtl/checkers/pjt_map% rtl/checkers/pjt_tag%,$(shell cat $(CHECK_TAG_F))) \
              dv/tests/unit/pjt_tag_tb.sv
 
-TOP_BOTH     = test_top_corners test_top_links test_top_timer test_top_config test_top_review test_top_random \
+TOP_BOTH     = test_top_corners test_top_links test_top_timer test_top_config test_top_review test_top_registers \
+               test_top_random \
                test_top_random_faults
 TOP_TAG_ONLY = test_top_tag
 TOP_TARGETS  = $(foreach m,$(TOP_BOTH),top-cluster-$(m) top-tag-$(m)) \
