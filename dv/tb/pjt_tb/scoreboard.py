@@ -71,7 +71,9 @@ def extract_frames(recorder, errors):
             if not recorder.rst_n[end] and end > RESET_CYCLES:
                 errors.append(f"cycle {end}: out_valid high while rst_n is low")
             end += 1
-        if (end - cycle) % BEATS or end == count:
+        # A frame may be cut short by reset, and then it is not completed
+        cut_by_reset = end < count and not recorder.rst_n[end]
+        if ((end - cycle) % BEATS and not cut_by_reset) or end == count:
             errors.append(f"cycle {cycle}: run of {end - cycle} beats is not whole frames")
         for first in range(cycle, end - BEATS + 1, BEATS):
             frames.append((first, list(data[first:first + BEATS])))
