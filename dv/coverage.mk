@@ -1,0 +1,117 @@
+# ==============================================================================
+# coverage.mk : line and branch coverage of the cocotb tests
+# ==============================================================================
+
+COV_DIR       = $(BUILD)/coverage
+COV_OBJ       = $(COV_DIR)/obj
+COV_RUN       = $(COV_DIR)/run
+VERILATOR    ?= verilator
+VERILATOR_COV ?= verilator_coverage
+COV_OPT      ?= -O1
+COV_JOBS     ?= $(shell nproc)
+COV_KINDS    ?= --coverage-line
+COV_PLUSARGS ?=
+
+# Optimization is set here so that the C++ compiler never tunes for the host.
+COV_MAKE_OPT  = OPT_FAST=$(COV_OPT) OPT_SLOW=$(COV_OPT) OPT_GLOBAL=$(COV_OPT) CXXFLAGS= CFLAGS=
+
+COV_FLAGS     = $(COV_KINDS) --assert --timescale 1ns/1ps \
+                -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT
+COV_LIB_DIR   = $(shell $(VENV_BIN)/cocotb-config --lib-dir)
+COV_MAIN      = $(shell $(VENV_BIN)/cocotb-config --share)/lib/verilator/verilator.cpp
+COV_VPI_FLAGS = --vpi --public-flat-rw --prefix Vtop -o Vtop \
+                -LDFLAGS "-Wl,-rpath,$(COV_LIB_DIR) -L$(COV_LIB_DIR) -lcocotbvpi_verilator"
+COV_USERS     = $(shell $(VENV_BIN)/cocotb-config --libpython);$(shell $(VENV_BIN)/python -m cocotb_tools.config --pygpi-entry-point)
+
+# Sub-makes read the makefile that includes this file.
+COV_MAKEFILE ?= $(firstword $(MAKEFILE_LIST))
+
+# ------------------------------------------------------------------------------
+# Builds and runs
+# ------------------------------------------------------------------------------
+COV_BUILDS = cluster tag unit_sort unit_sort_small unit_link unit_tag
+
+COV_TOP_cluster            = pjt_top
+COV_FILES_cluster          = -f $(CLUSTER_F) -f $(CHECK_F)
+COV_PARAMS_cluster         = TAG_BUILD=0
+COV_TOP_tag                = pjt_top
+COV_FILES_tag              = -f $(TAG_F) -f $(CHECK_TAG_F)
+COV_PARAMS_tag             = TAG_BUILD=1
+COV_TOP_unit_sort          = pjt_sort
+COV_FILES_unit_sort        = $(SORT_FILES)
+COV_PARAMS_unit_sort       = NUM_RINGS=14 NUM_CANDIDATES=9
+COV_TOP_unit_sort_small    = pjt_sort
+COV_FILES_unit_sort_small  = $(SORT_FILES)
+COV_PARAMS_unit_sort_small = NUM_RINGS=4 NUM_CANDIDATES=3
+COV_TOP_unit_link          = pjt_link
+COV_FILES_unit_link        = $(LINK_FILES)
+COV_PARAMS_unit_link       =
+COV_TOP_unit_tag           = pjt_tag_tb
+COV_FILES_unit_tag         = $(TAG_FILES)
+COV_PARAMS_unit_tag        =
+
+# Runs as BUILD.MODULE, each into its own coverage file
+COV_RUNS = $(foreach m,$(TOP_TAG_ONLY) $(TOP_BOTH),tag.$(m)) \
+           $(foreach m,$(TOP_BOTH),cluster.$(m)) \
+           unit_sort.test_sort unit_sort_small.test_sort unit_link.test_link unit_tag.test_tag
+
+.PHONY: coverage
+
+# ------------------------------------------------------------------------------
+# Build of one design with coverage counters
+# ------------------------------------------------------------------------------
+cov-build-%: venv
+	@mkdir -p $(COV_OBJ)/$*
+	@echo "coverage build $*"
+	@command -v $(VERILATOR) >/dev/null || { echo "$(VERILATOR) not found"; exit 1; }
+	@$(VERILATOR) -cc --exe -Mdir $(COV_OBJ)/$* --top-module $(COV_TOP_$*) $(COV_VPI_FLAGS) \
+	  $(COV_FLAGS) $(foreach p,$(COV_PARAMS_$*),-G$(p)) $(COV_FILES_$*) $(COV_MAIN) \
+	  > $(COV_OBJ)/$*/verilate.log 2>&1 || { tail -40 $(COV_OBJ)/$*/verilate.log; exit 1; }
+	@$(MAKE) --no-print-directory -C $(COV_OBJ)/$* -f Vtop.mk $(COV_MAKE_OPT) \
+	  > $(COV_OBJ)/$*/compile.log 2>&1 || { tail -40 $(COV_OBJ)/$*/compile.log; exit 1; }
+
+# ------------------------------------------------------------------------------
+# One cocotb module on its build, failing on a crash or a failed test
+# ------------------------------------------------------------------------------
+$(foreach b,$(COV_BUILDS),$(eval cov-run-$(b).%: COV_BUILD = $(b)))
+$(foreach b,$(COV_BUILDS),$(eval cov-run-$(b).%: COV_TOP = $(COV_TOP_$(b))))
+cov-run-unit_%: COV_PATH = dv/tests/unit
+COV_PATH ?= dv/tests/top
+
+cov-run-%:
+	@mkdir -p $(COV_RUN)/$*
+	@rm -f $(COV_RUN)/$*/results.xml $(COV_RUN)/$*/coverage.dat
+	@echo "coverage run $(subst .,: ,$*) seed $(SEED)"
+	@start=$$(date +%s); \
+	  PATH=$(VENV_BIN):$$PATH \
+	  COCOTB_TEST_MODULES=$(lastword $(subst ., ,$*)) COCOTB_TOPLEVEL=$(COV_TOP) TOPLEVEL_LANG=verilog \
+	  COCOTB_RESULTS_FILE=$(abspath $(COV_RUN))/$*/results.xml COCOTB_RANDOM_SEED=$(SEED) \
+	  PYGPI_PYTHON_BIN=$(VENV_BIN)/python GPI_USERS="$(COV_USERS)" \
+	  PYTHONPATH=$(abspath $(COV_PATH)):$(abspath dv/model):$(abspath dv/tb) \
+	  $(COV_OBJ)/$(COV_BUILD)/Vtop +verilator+coverage+file+$(COV_RUN)/$*/coverage.dat $(COV_PLUSARGS) \
+	    > $(COV_RUN)/$*/sim.log 2>&1; status=$$?; \
+	  echo $$(( $$(date +%s) - start )) > $(COV_RUN)/$*/seconds; \
+	  if [ $$status -ne 0 ]; then tail -40 $(COV_RUN)/$*/sim.log; echo "$*: exit status $$status"; exit 1; fi
+	@test -s $(COV_RUN)/$*/coverage.dat || { echo "$*: no coverage file"; exit 1; }
+	@$(VENV_BIN)/python dv/scripts/check_results.py $(COV_RUN)/$*/results.xml $(COV_RUN)/$*/sim.log
+
+# ------------------------------------------------------------------------------
+# Every build and run, merge, annotated sources and summary
+# ------------------------------------------------------------------------------
+coverage: venv
+	@rm -rf $(COV_RUN) $(COV_DIR)/annotated $(COV_DIR)/merged.dat $(COV_DIR)/merged.info
+	@start=$$(date +%s); \
+	  $(MAKE) -f $(COV_MAKEFILE) --no-print-directory -k -j $(COV_JOBS) $(addprefix cov-build-,$(COV_BUILDS)) || exit 1; \
+	  built=$$(date +%s); \
+	  $(MAKE) -f $(COV_MAKEFILE) --no-print-directory -k -j $(COV_JOBS) $(addprefix cov-run-,$(COV_RUNS)); status=$$?; \
+	  ran=$$(date +%s); \
+	  $(VENV_BIN)/python dv/scripts/summary.py $(COV_RUN) $$status || status=1; \
+	  dats=$$(ls $(COV_RUN)/*/coverage.dat 2>/dev/null); \
+	  [ -n "$$dats" ] || { echo "no coverage files"; exit 1; }; \
+	  $(VERILATOR_COV) --write $(COV_DIR)/merged.dat $$dats > $(COV_DIR)/merge.log 2>&1 || exit 1; \
+	  $(VERILATOR_COV) --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat || exit 1; \
+	  $(VERILATOR_COV) --annotate $(COV_DIR)/annotated --annotate-all --annotate-min 1 --annotate-points \
+	    $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log 2>&1 || exit 1; \
+	  $(VENV_BIN)/python dv/scripts/coverage_summary.py $(COV_DIR) dv/coverage_exclusions.txt || exit 1; \
+	  echo "coverage builds $$(( built - start )) s, runs $$(( ran - built )) s, in all $$(( $$(date +%s) - start )) s"; \
+	  exit $$status
