@@ -106,11 +106,12 @@ def command(row: dict, copy: Path, work: Path, seed: str) -> list[str]:
         files = [f"{prefix}/{name[4:]}" if name.startswith("rtl/") else name for name in make_variable(variable)]
         return ["make", "--no-print-directory", target, f"{variable}={' '.join(files)}",
                 f"TEST_DIR={build}/test", f"SEED={seed}"]
-    if target == "sim":
-        tag = module in TAG_MODULES
+    if target in ("sim", "sim-tag"):
+        tag = target == "sim-tag" or module in TAG_MODULES
         listing = "build_tag.f" if tag else "build_cluster.f"
+        checkers = "checkers_tag.f" if tag else "checkers.f"
         return ["make", "--no-print-directory", "sim", "SIM_TOP=pjt_top",
-                f"SIM_FILES=-f {prefix}/{listing} -f {prefix}/checkers.f", f"SIM_MODULE={module}",
+                f"SIM_FILES=-f {prefix}/{listing} -f {prefix}/{checkers}", f"SIM_MODULE={module}",
                 "SIM_PATH=dv/tests/top", f"SIM_PARAMS=TAG_BUILD={int(tag)}", f"SIM_BUILD={build}/test/sim",
                 f"SEED={seed}"]
     raise ValueError(f"{row['id']}: unknown target {target}")
