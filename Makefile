@@ -133,6 +133,7 @@ include tools/synth.mk
 # ------------------------------------------------------------------------------
 include dv/coverage.mk
 include dv/mutants/mutants.mk
+include formal/equiv/equiv.mk
 
 CLUSTER_UNITS = pjt_link pjt_regs pjt_pileup pjt_window pjt_seed pjt_sort pjt_out
 TAG_UNITS     = $(CLUSTER_UNITS) pjt_map pjt_tag

@@ -9,7 +9,7 @@ MUTANT_TIMEOUT ?= 900
 
 .PHONY: mutants mutants-draw
 
-mutants: venv
+mutants: venv mutant-proofs
 	@PATH=$(VENV_BIN):$$PATH $(VENV_BIN)/python dv/mutants/run.py --units "$(MUTANT_UNITS)" \
 	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --seed $(SEED)
 

@@ -22,6 +22,7 @@ ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 TABLE = HERE / "mutants.tsv"
 WAIVERS = HERE / "waivers.tsv"
+PROOFS = HERE / "proofs.tsv"
 MAX_WAIVERS = 2
 
 # Unit targets take their file list from this Makefile variable
@@ -165,7 +166,8 @@ def run_one(row: dict, seed: str, timeout: float) -> dict:
 # -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
-def write_report(path: Path, results: list[dict], baselines: dict, waivers: dict, excluded: list[str]) -> int:
+def write_report(path: Path, results: list[dict], baselines: dict, waivers: dict, proofs: dict,
+                 excluded: list[str]) -> int:
     lines = ["# Mutation run", ""]
     lines.append("Each test ran once unmutated before its mutants.")
     lines.append("")
@@ -184,11 +186,14 @@ def write_report(path: Path, results: list[dict], baselines: dict, waivers: dict
     for row in results:
         result = row["result"]
         note = row.get("note", "")
-        if result == "survived" and row["id"] in waivers:
+        if result == "survived" and row["id"] in proofs:
+            result = "survived, proved equivalent"
+            note = proofs[row["id"]]
+        elif result == "survived" and row["id"] in waivers:
             result = "survived, waived"
             note = waivers[row["id"]]
         counts[result] = counts.get(result, 0) + 1
-        if result not in ("killed", "survived, waived"):
+        if result not in ("killed", "survived, waived", "survived, proved equivalent"):
             failing.append(row["id"])
         change = f"`{row['old']}` to `{row['new']}`".replace("|", "\\|")
         lines.append(f"| {row['id']} | {row['unit']} | {row['file']}:{row['line']} | {row['class']} | {change} | "
@@ -200,7 +205,7 @@ def write_report(path: Path, results: list[dict], baselines: dict, waivers: dict
     if excluded:
         lines.append(f"Rows not run (unit not selected): {', '.join(excluded)}.")
     if failing:
-        lines.append(f"Rows that are neither killed nor waived: {', '.join(failing)}.")
+        lines.append(f"Rows that are neither killed, proved equivalent nor waived: {', '.join(failing)}.")
     path.write_text("\n".join(lines) + "\n")
     return 1 if failing else 0
 
@@ -223,6 +228,8 @@ def main() -> int:
     if len(waivers) > MAX_WAIVERS:
         print(f"{WAIVERS.name} holds {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
         return 1
+    # The proofs themselves run in the mutant-proofs target, which this run follows
+    proofs = {row["id"]: f"{row['proof']}: {row['reason']}" for row in read_tsv(PROOFS)}
     units = set(arguments.units.split())
     ids = set(arguments.ids.split())
     selected = [row for row in rows if (not units or row["unit"] in units) and (not ids or row["id"] in ids)]
@@ -254,7 +261,7 @@ def main() -> int:
             results.append(result)
 
     report = ROOT / "build" / "mutants" / "report.md"
-    status = write_report(report, results, baselines, waivers, excluded)
+    status = write_report(report, results, baselines, waivers, proofs, excluded)
     print(f"report: {report.relative_to(ROOT)}")
     return status
 

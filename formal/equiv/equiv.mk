@@ -1,0 +1,24 @@
+# ==============================================================================
+# equiv.mk : equivalence proofs of surviving mutants
+# ==============================================================================
+EQUIV_DIR   = formal/equiv
+EQUIV_BUILD = $(abspath build/equiv)
+TAG_SOURCES = rtl/pjt_tag_schedule.sv rtl/pjt_tag_weights.sv rtl/pjt_tag_operands.sv \
+              rtl/pjt_tag_mac_array.sv rtl/pjt_tag_combine.sv rtl/pjt_tag_requant.sv rtl/pjt_tag.sv
+
+.PHONY: mutant-proofs mutant-copies
+
+# Renamed mutant copies
+mutant-copies:
+	@python3 $(EQUIV_DIR)/make_copies.py m25 --out $(EQUIV_BUILD)/m25 --files rtl/pjt_tag_requant.sv
+	@python3 $(EQUIV_DIR)/make_copies.py m26 --out $(EQUIV_BUILD)/m26 --files $(TAG_SOURCES)
+
+# Any failed, undecided or broken proof stops the target
+mutant-proofs: mutant-copies
+	@mkdir -p $(EQUIV_BUILD)/proofs
+	cd $(EQUIV_DIR) && sby -f -d $(EQUIV_BUILD)/proofs/tag_reads tag_reads.sby
+	cd $(EQUIV_DIR) && sby -f -d $(EQUIV_BUILD)/proofs/m25_requant m25_requant.sby
+	cd $(EQUIV_DIR) && sby -f --prefix $(EQUIV_BUILD)/proofs/m26 m26.sby
+	@for status in $(EQUIV_BUILD)/proofs/*/status; do \
+	  grep -q '^PASS' $$status || { echo "$$status: $$(cat $$status)"; exit 1; }; done
+	@echo "mutant proofs: all passed"
