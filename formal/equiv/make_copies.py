@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# make_copies.py : renamed mutant copies of the tagger and register files
+# make_copies.py : renamed mutant copies for equivalence proofs
 # =============================================================================
 """Write a mutated copy of the RTL with every module renamed.
 
