@@ -129,11 +129,12 @@ clean:
 include tools/synth.mk
 
 # ------------------------------------------------------------------------------
-# Coverage, mutants
+# Coverage, formal proofs, mutants
 # ------------------------------------------------------------------------------
 include dv/coverage.mk
 include dv/mutants/mutants.mk
 include formal/equiv/equiv.mk
+include formal/formal.mk
 
 CLUSTER_UNITS = pjt_link pjt_regs pjt_pileup pjt_window pjt_seed pjt_sort pjt_out
 TAG_UNITS     = $(CLUSTER_UNITS) pjt_map pjt_tag
