@@ -42,3 +42,17 @@ define run_elab
 	  > $(3)/elab.log 2>&1 || { cat $(3)/elab.log; exit 1; }
 	@tail -5 $(3)/elab.log
 endef
+
+# ------------------------------------------------------------------------------
+# Plain SystemVerilog testbench, judged by the simulator's exit code
+# ------------------------------------------------------------------------------
+# $(call run_sv_tb,TOP,FILES,PARAMS,BUILD,SEED)
+define run_sv_tb
+	@mkdir -p $(4)
+	@rm -f $(4)/results.xml
+	@echo "sim $(1) $(3) seed $(5)"
+	@command -v $(SIM_EXE) >/dev/null || { echo "simulator $(SIM_EXE) not found"; exit 1; }
+	@$(SIM_EXE) sim $(2) --top $(1) --timescale 1ns/1ps --seed $(5) $(foreach p,$(3),-G $(p)) \
+	  > $(4)/sim.log 2>&1; \
+	  $(VENV_BIN)/python dv/scripts/sv_result.py $(1) $$? $(4)/sim.log $(4)/results.xml
+endef
