@@ -79,8 +79,23 @@ TOP_TARGETS  = $(foreach m,$(TOP_BOTH),top-cluster-$(m) top-tag-$(m)) \
 
 RANDOM_STATE_TARGETS = random-state-cluster-test_top_links random-state-tag-test_top_links
 
+# The formal harnesses' concurrent properties under random legal stimulus
+FORMAL_SIM_TARGETS = formal-sim-sort formal-sim-out-cluster formal-sim-out-tag
+FORMAL_SORT_FILES  = $(SORT_FILES) formal/pjt_sort_formal.sv formal/sim/pjt_sort_formal_tb.sv
+FORMAL_OUT_FILES   = $(UNIT_PKG) rtl/pjt_out.sv rtl/checkers/pjt_out_checker.sv formal/pjt_out_formal.sv \
+                     formal/sim/pjt_out_formal_tb.sv
+
+formal-sim-sort: venv
+	$(call run_sv_tb,pjt_sort_formal_tb,$(FORMAL_SORT_FILES),,$(TEST_DIR)/formal_sim_sort,$(SEED))
+
+formal-sim-out-cluster: venv
+	$(call run_sv_tb,pjt_out_formal_tb,$(FORMAL_OUT_FILES),TAG_BUILD=0,$(TEST_DIR)/formal_sim_out_cluster,$(SEED))
+
+formal-sim-out-tag: venv
+	$(call run_sv_tb,pjt_out_formal_tb,$(FORMAL_OUT_FILES),TAG_BUILD=1,$(TEST_DIR)/formal_sim_out_tag,$(SEED))
+
 TEST_TARGETS = test-model test-unit-sort test-unit-sort-small test-unit-link test-unit-tag \
-               $(TOP_TARGETS) $(RANDOM_STATE_TARGETS)
+               $(TOP_TARGETS) $(RANDOM_STATE_TARGETS) $(FORMAL_SIM_TARGETS)
 
 top-cluster-%: venv
 	$(call run_cocotb,pjt_top,-f $(CLUSTER_F) -f $(CHECK_F),$*,dv/tests/top,TAG_BUILD=0,$(TEST_DIR)/cluster_$*,$(SEED),)
