@@ -97,6 +97,8 @@ and route has not been run.
 | Worst setup slack at 1,786 ps, slow corner | +48 ps | +28 ps | 0 | `make synth` |
 | Line and branch coverage | 309 of 310 lines, 388 of 388 branches over both builds | | 90 % | `make coverage` |
 | Mutants | 24 killed, 5 proved equivalent, 1 waived | | | `make mutants` |
+| Streaming merge equals a full sort, 4 rings by 3 candidates | proved by k-induction, depth 12 | | | `make formal` |
+| Frames neither lost nor duplicated, one tracked crossing | bounded check, depth 96 | bounded check, depth 64 | | `make formal` |
 
 The cell area per unit from `make synth` is listed in the following table.
 
@@ -125,4 +127,6 @@ built are listed below.
 | Mutant m15 (tag bank reset value) | Waived as equivalent by argument. The formal proof would span the register file, the timer and two taggers and was not run. |
 | Mutants m24 and m25 | Proved by lemmas whose last joining step is argued by hand, not checked by a tool. |
 | Jet 4's score reaches the output unit in the last allowed cycle | The tag schedule has no spare cycle, so any added pipeline stage in the tagger moves the tag latency. |
+| The merge proof restricts ET to 2 bits | With 3 or 13 bits the solver did not finish in about 4 minutes. Simulation covers full-width ET. The proof also leans on three proved helper properties of this merge design. |
+| The frame proof is bounded, not a full proof | Depth 96 in the cluster build and 64 in the tag build. An unbounded run was undecided after about 4 minutes. Reset is applied only in the first cycle. |
 | Verilator coverage counts line blocks | 310 line points over the design, so the percentages are coarse. Exclusions by line number in `dv/coverage_exclusions.txt` can go stale when a file changes. |
