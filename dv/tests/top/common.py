@@ -6,6 +6,7 @@ import os
 import numpy as np
 
 from pjt_tb import MapMaker, Scenario
+from pjt_tb.scoreboard import header_fields
 
 
 def tag_build(dut):
@@ -49,3 +50,24 @@ def register_reads(board, offset):
 
 
 __all__ = ["np", "tag_build", "scenario", "quiet", "with_shower", "frame_of", "register_reads"]
+
+
+def header_of(board, n):
+    frame = frame_of(board, n)
+    return header_fields(frame[1][0]) if frame else None
+
+
+def expect_headers(table):
+    def check(board):
+        errors = []
+        for n, fields in table.items():
+            header = header_of(board, n)
+            if header is None:
+                errors.append(f"crossing {n}: no frame")
+                continue
+            for name, value in fields.items():
+                if header[name] != value:
+                    errors.append(f"crossing {n}: {name} {header[name]:#x}, expected {value:#x}")
+        return errors
+
+    return check

@@ -3,34 +3,12 @@
 # =============================================================================
 import cocotb
 
-from common import frame_of, scenario, with_shower, quiet
+from common import expect_headers, quiet, scenario, with_shower
 from pjt_tb import run_scenario
-from pjt_tb.scoreboard import header_fields
 from pjt_tb.stimulus import (APPLY_HOLD, BUILD, CONTROL, CROSSING, HEADER_DELAY, ID, LINK_MASK, SEED_THRESHOLD,
                              STATUS, VERSION, VETO_FRACTION, WINDOW, ApbOp)
 
 HUNT_LIMIT = 210
-
-
-def header_of(board, n):
-    frame = frame_of(board, n)
-    return header_fields(frame[1][0]) if frame else None
-
-
-def expect_headers(table):
-    def check(board):
-        errors = []
-        for n, fields in table.items():
-            header = header_of(board, n)
-            if header is None:
-                errors.append(f"crossing {n}: no frame")
-                continue
-            for name, value in fields.items():
-                if header[name] != value:
-                    errors.append(f"crossing {n}: {name} {header[name]:#x}, expected {value:#x}")
-        return errors
-
-    return check
 
 
 @cocotb.test()

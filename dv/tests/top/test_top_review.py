@@ -4,7 +4,7 @@
 import cocotb
 import numpy as np
 
-from common import frame_of, quiet, register_reads, tag_build, with_shower
+from common import expect_headers, frame_of, header_of, quiet, register_reads, tag_build, with_shower
 from pjt_model import cluster, crc_words, network_score, patches
 from pjt_tb import Scenario, run_scenario
 from pjt_tb.scoreboard import header_fields, jet_fields
@@ -176,27 +176,6 @@ def write_for(run, op, window_start):
     if run.tag_build:
         return lambda board: held_until_window_closes(board, op, window_start)
     return lambda board: one_wait_state(board, op)
-
-
-def header_of(board, n):
-    frame = frame_of(board, n)
-    return header_fields(frame[1][0]) if frame else None
-
-
-def expect_headers(table):
-    def check(board):
-        errors = []
-        for n, fields in table.items():
-            header = header_of(board, n)
-            if header is None:
-                errors.append(f"crossing {n}: no frame")
-                continue
-            for name, value in fields.items():
-                if header[name] != value:
-                    errors.append(f"crossing {n}: {name} {header[name]:#x}, expected {value:#x}")
-        return errors
-
-    return check
 
 
 def final_register(board, offset):
