@@ -124,8 +124,7 @@ test-unit-tag: venv
 test-model: venv
 	@mkdir -p $(TEST_DIR)/model
 	@$(VENV_BIN)/python -m pytest -q dv/tests/model --junitxml=$(TEST_DIR)/model/results.xml \
-	  -p no:cacheprovider > $(TEST_DIR)/model/pytest.log 2>&1; \
-	  tail -3 $(TEST_DIR)/model/pytest.log
+	  -p no:cacheprovider > $(TEST_DIR)/model/pytest.log 2>&1 || true
 	@$(VENV_BIN)/python dv/scripts/check_results.py $(TEST_DIR)/model/results.xml $(TEST_DIR)/model/pytest.log
 
 JOBS ?= $(shell nproc)
