@@ -139,6 +139,31 @@ def seen_scores(frame):
     return [jet_fields(beat)["score"] for beat in frame[1][1:1 + TAG_JETS]]
 
 
+def score_check(run, cases):
+    """Scores of each (crossing, parameter set, other set, label) case, in the tag build."""
+
+    def check(board):
+        if not run.tag_build:
+            return []
+        errors = []
+        for n, params, other, label in cases:
+            frame = frame_of(board, n)
+            if frame is None:
+                errors.append(f"crossing {n}: no frame")
+                continue
+            mask = header_fields(frame[1][0])["link_mask"]
+            want = expected_scores(run, n, mask, params)
+            previous = expected_scores(run, n, mask, other)
+            if want == previous:
+                errors.append(f"stimulus: crossing {n} scores {want} do not tell the parameter sets apart")
+            if seen_scores(frame) != want:
+                errors.append(f"crossing {n}: scores {seen_scores(frame)}, {label} gives {want}, "
+                              f"previous set gives {previous}")
+        return errors
+
+    return check
+
+
 # -----------------------------------------------------------------------------
 # Access and frame checks
 # -----------------------------------------------------------------------------
@@ -396,24 +421,8 @@ async def test_resync_in_crossing_0(dut):
             errors.append(f"frames at {headers} after crossing 0 started, expected crossing 0 only")
         return errors
 
-    def scores(board):
-        if not run.tag_build:
-            return []
-        errors = []
-        for n, params, other, label in ((ORBIT_START, new, old, "new set"),
-                                        (relock, after, new, "new set and the held weight")):
-            frame = frame_of(board, n)
-            if frame is None:
-                errors.append(f"crossing {n}: no frame")
-                continue
-            mask = header_fields(frame[1][0])["link_mask"]
-            want = expected_scores(run, n, mask, params)
-            if want == expected_scores(run, n, mask, other):
-                errors.append(f"stimulus: crossing {n} scores {want} do not tell the parameter sets apart")
-            if seen_scores(frame) != want:
-                errors.append(f"crossing {n}: scores {seen_scores(frame)}, {label} gives {want}, "
-                              f"previous set gives {expected_scores(run, n, mask, other)}")
-        return errors
+    scores = score_check(run, ((ORBIT_START, new, old, "new set"),
+                               (relock, after, new, "new set and the held weight")))
 
     run.checks += [sequence, scores]
     await run_scenario(dut, run)
@@ -462,21 +471,7 @@ async def test_resync_before_crossing_0(dut):
             errors.append(f"frames with headers in cycles {late} after the dropping resync")
         return errors
 
-    def scores(board):
-        if not run.tag_build:
-            return []
-        frame = frame_of(board, relock)
-        if frame is None:
-            return [f"crossing {relock}: no frame"]
-        mask = header_fields(frame[1][0])["link_mask"]
-        want = expected_scores(run, relock, mask, after)
-        errors = []
-        if want == expected_scores(run, relock, mask, old):
-            errors.append(f"stimulus: crossing {relock} scores {want} do not tell the sets apart")
-        if seen_scores(frame) != want:
-            errors.append(f"crossing {relock}: scores {seen_scores(frame)}, expected {want} from the shadows "
-                          f"at relock")
-        return errors
+    scores = score_check(run, ((relock, after, old, "the shadows at relock"),))
 
     run.checks += [dropped, scores]
     await run_scenario(dut, run)
@@ -543,22 +538,8 @@ async def test_held_write_resync_in_tagger(dut):
             errors.append(f"after relock frames at {headers[:14]}, expected one per crossing at {want[:14]}")
         return errors
 
-    def scores(board):
-        if not run.tag_build:
-            return []
-        errors = []
-        for n, params, other in ((ORBIT_START, new, old), (relock, after, new)):
-            frame = frame_of(board, n)
-            if frame is None:
-                errors.append(f"crossing {n}: no frame")
-                continue
-            mask = header_fields(frame[1][0])["link_mask"]
-            want = expected_scores(run, n, mask, params)
-            if want == expected_scores(run, n, mask, other):
-                errors.append(f"stimulus: crossing {n} scores {want} do not tell the sets apart")
-            if seen_scores(frame) != want:
-                errors.append(f"crossing {n}: scores {seen_scores(frame)}, expected {want}")
-        return errors
+    scores = score_check(run, ((ORBIT_START, new, old, "new set"),
+                               (relock, after, new, "new set and the held weight")))
 
     run.checks += [around_resync, scores]
     await run_scenario(dut, run)
