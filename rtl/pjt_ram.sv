@@ -22,17 +22,31 @@ module pjt_ram #(
     $error("pjt_ram: %0d bits exceeds the flop limit", WIDTH * DEPTH);
   end
 
-  logic [WIDTH-1:0] mem_q[DEPTH];
+  logic [WIDTH-1:0] mem_q       [DEPTH];
+
+  logic             wr_in_range;
+  logic [WIDTH-1:0] rd_word;
+
+  // An address past the last entry drops its write and reads zero.
+  assign wr_in_range = 32'(wr_addr) < DEPTH;
 
   always_ff @(posedge clk) begin
-    if (wr_en) begin
+    if (wr_en && wr_in_range) begin
       mem_q[wr_addr] <= wr_data;
+    end
+  end
+
+  // One-hot AND-OR read, so the select is a balanced tree and not a chain
+  always_comb begin
+    rd_word = '0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      rd_word |= mem_q[entry] & {WIDTH{rd_addr == ADDR_W'(entry)}};
     end
   end
 
   always_ff @(posedge clk) begin
     if (rd_en) begin
-      rd_data <= mem_q[rd_addr];
+      rd_data <= rd_word;
     end
   end
 

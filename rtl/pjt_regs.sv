@@ -58,6 +58,9 @@ module pjt_regs
   localparam int unsigned LINK_INDEX_W = $clog2(NUM_SECTORS);
   localparam int unsigned BIAS_INDEX_W = $clog2(BIASES);
   localparam int unsigned WEIGHT_INDEX_W = $clog2(WEIGHT_WORDS);
+  localparam int unsigned LINK_ENTRIES = 2 ** LINK_INDEX_W;
+  localparam int unsigned BIAS_ENTRIES = 2 ** BIAS_INDEX_W;
+  localparam int unsigned WEIGHT_ENTRIES = 2 ** WEIGHT_INDEX_W;
 
   localparam logic [WORD_W-1:0] WORD_ID = ADDR_ID[ADDR_W-1:WORD_LSB];
   localparam logic [WORD_W-1:0] WORD_VERSION = ADDR_VERSION[ADDR_W-1:WORD_LSB];
@@ -468,9 +471,9 @@ module pjt_regs
   // ---------------------------------------------------------------------------
   // Tag shadows, banks and weight hold window
   // ---------------------------------------------------------------------------
-  tag_shift_reg_t                                tag_shift_read;
-  logic           [      BIASES-1:0][BIAS_W-1:0] tag_bias_read;
-  logic           [WEIGHT_WORDS-1:0][DATA_W-1:0] tag_weight_read;
+  tag_shift_reg_t                                  tag_shift_read;
+  logic           [  BIAS_ENTRIES-1:0][BIAS_W-1:0] tag_bias_read;
+  logic           [WEIGHT_ENTRIES-1:0][DATA_W-1:0] tag_weight_read;
 
   if (TAG_BUILD) begin : g_tag
     logic           [     SHIFT_W-1:0]             shift_conv_q;
@@ -589,8 +592,8 @@ module pjt_regs
       tag_shift_read.shift_output = shift_output_q;
     end
 
-    assign tag_bias_read   = bias_q;
-    assign tag_weight_read = weight_q;
+    assign tag_bias_read   = (BIAS_ENTRIES * BIAS_W)'(bias_q);
+    assign tag_weight_read = (WEIGHT_ENTRIES * DATA_W)'(weight_q);
     assign regs_tag_weight = weight_q;
     assign regs_tag_bank   = tag_bank_q;
   end else begin : g_cluster
@@ -611,9 +614,18 @@ module pjt_regs
   // ---------------------------------------------------------------------------
   // The value is registered in the first access cycle, so the mux has a whole
   // cycle from the address pins.
-  build_reg_t   build_read;
-  status_reg_t  status_read;
-  control_reg_t control_read;
+  build_reg_t                                         build_read;
+  status_reg_t                                        status_read;
+  control_reg_t                                       control_read;
+  logic         [LINK_ENTRIES-1:0][ERROR_COUNT_W-1:0] crc_count_read;
+  logic         [LINK_ENTRIES-1:0][ERROR_COUNT_W-1:0] align_count_read;
+  logic         [LINK_ENTRIES-1:0][ERROR_COUNT_W-1:0] incomplete_count_read;
+
+  // Arrays read by index are padded with zeros to a power of two, so that no
+  // index leaves them. The decode already answers PSLVERR for the padding.
+  assign crc_count_read        = (LINK_ENTRIES * ERROR_COUNT_W)'(crc_count);
+  assign align_count_read      = (LINK_ENTRIES * ERROR_COUNT_W)'(align_count);
+  assign incomplete_count_read = (LINK_ENTRIES * ERROR_COUNT_W)'(incomplete_count);
 
   always_comb begin
     build_read                 = '0;
@@ -651,9 +663,9 @@ module pjt_regs
     read_value |= select(bus_decode.empty_count, empty_count);
     read_value |= select(bus_decode.orbit_error_count, DATA_W'(orbit_error_count));
     read_value |= select(bus_decode.mac_op_count, mac_op_count);
-    read_value |= select(bus_decode.crc_count, DATA_W'(crc_count[bus_link]));
-    read_value |= select(bus_decode.align_count, DATA_W'(align_count[bus_link]));
-    read_value |= select(bus_decode.incomplete_count, DATA_W'(incomplete_count[bus_link]));
+    read_value |= select(bus_decode.crc_count, DATA_W'(crc_count_read[bus_link]));
+    read_value |= select(bus_decode.align_count, DATA_W'(align_count_read[bus_link]));
+    read_value |= select(bus_decode.incomplete_count, DATA_W'(incomplete_count_read[bus_link]));
     read_value |= select(bus_decode.tag_bias, DATA_W'(tag_bias_read[bus_bias]));
     read_value |= select(bus_decode.tag_weight, tag_weight_read[bus_weight]);
   end

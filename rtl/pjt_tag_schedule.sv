@@ -271,8 +271,12 @@ module pjt_tag_schedule
       end
     end else if (fetch_active && current_q.valid) begin
       schedule_fetch_valid = 1'b1;
-      schedule_fetch_eta   = current_q.eta[fetch_jet];
-      schedule_fetch_phi   = current_q.phi[fetch_jet];
+      for (int jet = 1; jet < TAG_JETS; jet++) begin
+        if (fetch_jet == JET_INDEX_W'(jet)) begin
+          schedule_fetch_eta = current_q.eta[jet];
+          schedule_fetch_phi = current_q.phi[jet];
+        end
+      end
     end
   end
 
