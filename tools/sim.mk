@@ -30,7 +30,8 @@ endef
 SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
 
 # ------------------------------------------------------------------------------
-# Elaboration lint (latches, loops, undriven and multiply driven nets)
+# Elaboration lint (latches, loops, undriven and multiply driven nets, reads
+# past the end of an array)
 # ------------------------------------------------------------------------------
 ELAB_EXE ?= gatesyn
 
@@ -40,6 +41,7 @@ define run_elab
 	@command -v $(ELAB_EXE) >/dev/null || { echo "elaboration tool $(ELAB_EXE) not found"; exit 1; }
 	$(ELAB_EXE) lint --top pjt_top --rules chip --no-latches $(foreach p,$(2),-G $(p)) -f $(1) \
 	  > $(3)/elab.log 2>&1 || { cat $(3)/elab.log; exit 1; }
+	@grep -n 'SV-276' $(3)/elab.log; test $$? -eq 1 || { echo "$(3)/elab.log: read past the end of an array (SV-276)"; exit 1; }
 	@tail -5 $(3)/elab.log
 endef
 
