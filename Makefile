@@ -72,8 +72,8 @@ TAG_FILES  = $(UNIT_PKG) $(filter rtl/pjt_map.sv rtl/pjt_tag%,$(shell grep -v '^
 
 TOP_BOTH     = test_top_corners test_top_links test_top_timer test_top_config test_top_review test_top_registers \
                test_top_random \
-               test_top_random_faults
-TOP_TAG_ONLY = test_top_tag
+               test_top_random_faults test_top_cover
+TOP_TAG_ONLY = test_top_tag test_top_cover_tag
 TOP_TARGETS  = $(foreach m,$(TOP_BOTH),top-cluster-$(m) top-tag-$(m)) \
                $(foreach m,$(TOP_TAG_ONLY),top-tag-$(m))
 

@@ -33,6 +33,7 @@ class PjtTest(uvm_test):
         self.dut = cocotb.top
         self.timebase = Timebase(self.dut)
         ConfigDB().set(None, "*", "timebase", self.timebase)
+        self.timebase.sample_hooks.extend(getattr(self.scenario, "probes", ()))
         self.env = PjtEnv("env", self)
         self.readback_from = None
         _RUN["test"] = self
