@@ -37,6 +37,11 @@ HOLD_WINDOW = 48
 MAC_OPS = 3184
 COUNT_LIMIT = {"crossing": 0xFFFFFFFF, "empty": 0xFFFFFFFF, "orbit": 0xFFFF, "mac": 0xFFFFFFFF}
 LINK_COUNT_LIMIT = 0xFFFF
+
+# Link errors are recorded in c + 2 (frame end here is c + 1) and s(b) + 15
+# (verdict here is s(b) + 13)
+FRAME_ERROR_RECORD = 1
+ALIGN_ERROR_RECORD = 2
 STICKY_ADDR = {"crc": ADDR_CRC_STICKY, "align": ADDR_ALIGN_STICKY, "incomplete": ADDR_INCOMPLETE_STICKY}
 LINK_COUNT_ADDR = {"crc": ADDR_CRC_COUNT, "align": ADDR_ALIGN_COUNT, "incomplete": ADDR_INCOMPLETE_COUNT}
 
@@ -230,9 +235,9 @@ class Block:
             misaligned = all_links & ~aligned
             for link in range(SECTORS):
                 if (misaligned >> link) & 1:
-                    self.events.append((cycle, "align", link))
+                    self.events.append((cycle + ALIGN_ERROR_RECORD, "align", link))
             if misaligned:
-                self.sticky_sets.append((cycle, "align", misaligned))
+                self.sticky_sets.append((cycle + ALIGN_ERROR_RECORD, "align", misaligned))
             crossing.empty = bool(crossing.bad_mask & ~crossing.bank.link_mask)
             crossing.complete = True
             self.reading = None
@@ -282,14 +287,14 @@ class Block:
                     continue
                 word[link] = 0
                 if lost[link]:
-                    events.append((cycle, "incomplete", link))
-                    self.sticky_sets.append((cycle, "incomplete", 1 << link))
+                    events.append((cycle + FRAME_ERROR_RECORD, "incomplete", link))
+                    self.sticky_sets.append((cycle + FRAME_ERROR_RECORD, "incomplete", 1 << link))
                 elif crc == data >> 16:
                     self.good[slot][link] = 1
                     self.mismatches[link] = 0
                 else:
-                    events.append((cycle, "crc", link))
-                    self.sticky_sets.append((cycle, "crc", 1 << link))
+                    events.append((cycle + FRAME_ERROR_RECORD, "crc", link))
+                    self.sticky_sets.append((cycle + FRAME_ERROR_RECORD, "crc", 1 << link))
                     self.mismatches[link] += 1
                     if self.mismatches[link] >= 2:
                         in_sync[link] = False

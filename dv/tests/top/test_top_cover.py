@@ -501,8 +501,8 @@ async def test_sticky_clear(dut):
 async def test_sticky_set_meets_clear(dut):
     run = cover_scenario(dut, "sticky_set_meets_clear", crossings=14, skew=20)
 
-    # The alignment verdict of crossing n is taken in cycle s(n) + 13
-    cases = ((3, 6, 13), (6, 8, 14), (9, 10, 12))
+    # An alignment error of crossing n is recorded in cycle s(n) + 15
+    cases = ((3, 6, 15), (6, 8, 16), (9, 10, 14))
     reads = []
     for n, link, cycle in cases:
         run.wrong_bc(link, n, 2000)
@@ -525,8 +525,8 @@ async def test_sticky_set_meets_clear(dut):
 async def test_crc_sticky_meets_clear(dut):
     run = cover_scenario(dut, "crc_sticky_meets_clear", crossings=14)
 
-    # A word at the pins in cycle c is taken in cycle c + 1, as for the buffer writes it makes
-    cases = ((3, 6, 1), (6, 8, 2), (9, 10, 0))
+    # A CRC error is recorded two cycles after word 13 is at the pins
+    cases = ((3, 6, 2), (6, 8, 3), (9, 10, 1))
     reads = []
     for n, link, after in cases:
         run.corrupt(link, n)
