@@ -1,16 +1,20 @@
 # ==============================================================================
-# coverage.mk : line and branch coverage of the cocotb tests
+# coverage.mk : line, branch and cover point coverage of the tests
 # ==============================================================================
 
-COV_DIR       = $(BUILD)/coverage
-COV_OBJ       = $(COV_DIR)/obj
-COV_RUN       = $(COV_DIR)/run
-VERILATOR    ?= verilator
+COV_DIR        = $(BUILD)/coverage
+COV_OBJ        = $(COV_DIR)/obj
+COV_RUN        = $(COV_DIR)/run
+VERILATOR     ?= verilator
 VERILATOR_COV ?= verilator_coverage
-COV_OPT      ?= -O1
-COV_JOBS     ?= $(shell nproc)
-COV_KINDS    ?= --coverage-line
-COV_PLUSARGS ?=
+COV_OPT       ?= -O1
+COV_JOBS      ?= $(shell nproc)
+COV_KINDS     ?= --coverage-line --coverage-user
+COV_PLUSARGS  ?=
+COV_PLAN       = doc/test_plan.rst
+COV_CHECKERS   = rtl/checkers/*.sv
+COV_LINE_MIN   = 90
+COV_BRANCH_MIN = 90
 
 # Optimization is set here so that the C++ compiler never tunes for the host.
 COV_MAKE_OPT  = OPT_FAST=$(COV_OPT) OPT_SLOW=$(COV_OPT) OPT_GLOBAL=$(COV_OPT) CXXFLAGS= CFLAGS=
@@ -112,6 +116,8 @@ coverage: venv
 	  $(VERILATOR_COV) --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat || exit 1; \
 	  $(VERILATOR_COV) --annotate $(COV_DIR)/annotated --annotate-all --annotate-min 1 --annotate-points \
 	    $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log 2>&1 || exit 1; \
-	  $(VENV_BIN)/python dv/scripts/coverage_summary.py $(COV_DIR) dv/coverage_exclusions.txt || exit 1; \
+	  $(VENV_BIN)/python dv/scripts/coverage_summary.py $(COV_DIR) dv/coverage_exclusions.txt \
+	    --plan $(COV_PLAN) --checkers '$(COV_CHECKERS)' \
+	    --line-min $(COV_LINE_MIN) --branch-min $(COV_BRANCH_MIN) || status=1; \
 	  echo "coverage builds $$(( built - start )) s, runs $$(( ran - built )) s, in all $$(( $$(date +%s) - start )) s"; \
 	  exit $$status

@@ -171,6 +171,46 @@ module pjt_link_checker
       link_regs_status.draining && !link_regs_apply)
   else $error("resync left the timer running");
 
+  // ---------------------------------------------------------------------------
+  // Cover points: error pulses
+  // ---------------------------------------------------------------------------
+  cov_crc_error :
+  cover property (@(posedge clk) disable iff (!rst_n) |link_regs_crc_error);
+
+  cov_incomplete_frame :
+  cover property (@(posedge clk) disable iff (!rst_n) |link_regs_incomplete);
+
+  cov_align_error :
+  cover property (@(posedge clk) disable iff (!rst_n) |link_regs_align_error);
+
+  // ---------------------------------------------------------------------------
+  // Cover points: verdict
+  // ---------------------------------------------------------------------------
+  logic [MASK_W-1:0] masked_bad;
+  logic [MASK_W-1:0] unmasked_bad;
+
+  assign masked_bad   = link_out_verdict.bad_mask & link_out_verdict.link_mask;
+  assign unmasked_bad = link_out_verdict.bad_mask & ~link_out_verdict.link_mask;
+
+  cov_verdict_clean :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    link_out_verdict_valid && link_out_verdict.bad_mask == '0);
+
+  cov_masked_bad_link :
+  cover property (@(posedge clk) disable iff (!rst_n) link_out_verdict_valid && masked_bad != '0);
+
+  cov_bad_only_masked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    link_out_verdict_valid && masked_bad != '0 && unmasked_bad == '0);
+
+  cov_bad_only_unmasked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    link_out_verdict_valid && masked_bad == '0 && unmasked_bad != '0);
+
+  cov_bad_masked_and_unmasked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    link_out_verdict_valid && masked_bad != '0 && unmasked_bad != '0);
+
 endmodule
 
 bind pjt_link pjt_link_checker #(

@@ -87,6 +87,40 @@ module pjt_link_rx_checker
   assert property (@(posedge clk) disable iff (!rst_n) !(rx_regs_crc_error && rx_regs_incomplete))
   else $error("frame both incomplete and with a CRC error");
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  logic synced_once_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      synced_once_q <= 1'b0;
+    end else if (rx_in_sync) begin
+      synced_once_q <= 1'b1;
+    end
+  end
+
+  // The pulse follows the failing last word by a cycle, so the next frame's
+  // good flag is set 13 cycles after it.
+  cov_crc_error_then_clean :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    rx_regs_crc_error ##13 good_set ##14 good_set);
+
+  cov_rx_hunt :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_in_sync ##1 !rx_in_sync);
+
+  cov_rx_relock :
+  cover property (@(posedge clk) disable iff (!rst_n) synced_once_q && !rx_in_sync ##1 rx_in_sync);
+
+  cov_lost_word :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_in_sync && !in_valid_q);
+
+  cov_lost_word_first :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_in_sync && !in_valid_q && word_q == '0);
+
+  cov_lost_word_last :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_in_sync && !in_valid_q && word_last);
+
 endmodule
 
 bind pjt_link_rx pjt_link_rx_checker #(

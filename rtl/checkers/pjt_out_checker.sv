@@ -248,6 +248,24 @@ module pjt_out_checker
       (!out_header.empty || out_header.jet_count == '0))
   else $error("header jet count out of range");
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  // A crossing holds its entry from the clock after its verdict to the end of
+  // its frame, HEADER_DELAY + FRAME_BEATS - 3 clocks, and crossings start 14
+  // clocks apart. Back-to-back crossings therefore fill the store to
+  // STORE_DEEPEST entries, fewer than OUT_ENTRIES in both builds.
+  localparam int unsigned CROSSING_CLOCKS = RINGS;
+  localparam int unsigned STORE_HELD_CLOCKS = HEADER_DELAY + FRAME_BEATS - 3;
+  localparam int unsigned STORE_DEEPEST = (STORE_HELD_CLOCKS + CROSSING_CLOCKS - 1) / CROSSING_CLOCKS;
+
+  tally_t store_depth;
+
+  assign store_depth = verdict_tally_q - done_tally_q;
+
+  cov_out_store_deepest :
+  cover property (@(posedge clk) disable iff (!rst_n) store_depth == tally_t'(STORE_DEEPEST));
+
 endmodule
 
 bind pjt_out pjt_out_checker #(

@@ -10,6 +10,7 @@ module pjt_pileup_checker
     input logic                                                clk,
     input logic                                                rst_n,
     input ring_ctl_t                                           link_ring_ctl_s3,
+    input region_t   [              NUM_SECTORS-1:0]           link_pileup_region_s3,
     input logic                                                ctl_valid_s5,
     input logic      [PRODUCT_W-RECIP_FRAC-ET_W-1:0]           product_high_s5,
     input ring_ctl_t                                           pileup_window_ctl_s7,
@@ -55,18 +56,26 @@ module pjt_pileup_checker
           == pileup_window_et_s7[sector]);
   end
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  cov_saturated_ring :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    link_ring_ctl_s3.valid && (&link_pileup_region_s3));
+
 endmodule
 
 bind pjt_pileup pjt_pileup_checker #(
     .NUM_SECTORS(NUM_SECTORS),
     .PRODUCT_W  (PRODUCT_W)
 ) u_pileup_checker (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .link_ring_ctl_s3    (link_ring_ctl_s3),
-    .ctl_valid_s5        (ctl_s5.valid),
-    .product_high_s5     (product_total_s5[PRODUCT_W-1:RECIP_FRAC+ET_W]),
-    .pileup_window_ctl_s7(pileup_window_ctl_s7),
-    .pileup_window_et_s7 (pileup_window_et_s7),
-    .pileup_map_region_s7(pileup_map_region_s7)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .link_ring_ctl_s3     (link_ring_ctl_s3),
+    .link_pileup_region_s3(link_pileup_region_s3),
+    .ctl_valid_s5         (ctl_s5.valid),
+    .product_high_s5      (product_total_s5[PRODUCT_W-1:RECIP_FRAC+ET_W]),
+    .pileup_window_ctl_s7 (pileup_window_ctl_s7),
+    .pileup_window_et_s7  (pileup_window_et_s7),
+    .pileup_map_region_s7 (pileup_map_region_s7)
 );

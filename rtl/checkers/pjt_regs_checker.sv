@@ -12,30 +12,47 @@ module pjt_regs_checker
     parameter int unsigned ERROR_COUNT_W = 16,
     parameter int unsigned FRAME_COUNT_W = 32
 ) (
-    input logic                                             clk,
-    input logic                                             rst_n,
-    input logic                                             apb_psel,
-    input logic                                             apb_penable,
-    input logic                                             apb_pwrite,
-    input logic      [       ADDR_W-1:0]                    apb_paddr,
-    input logic      [       DATA_W-1:0]                    apb_pwdata,
-    input logic      [     DATA_W/8-1:0]                    apb_pstrb,
-    input logic                                             apb_pready,
-    input logic                                             apb_pslverr,
-    input logic                                             link_regs_apply,
-    input logic                                             link_regs_apply_epoch,
-    input logic                                             tag_regs_weights_loaded,
-    input logic                                             regs_link_resync,
-    input logic                                             regs_link_apply_block,
-    input cfg_bank_t [              1:0]                    regs_cfg_bank,
-    input tag_bank_t [              1:0]                    regs_tag_bank,
-    input logic                                             bus_weight_write,
-    input logic                                             weight_hold,
-    input logic                                             counter_clear_q,
-    input logic      [  NUM_SECTORS-1:0][ERROR_COUNT_W-1:0] crc_count,
-    input logic      [FRAME_COUNT_W-1:0]                    crossing_count,
-    input logic      [FRAME_COUNT_W-1:0]                    empty_count,
-    input logic      [ERROR_COUNT_W-1:0]                    orbit_error_count
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic                                                 apb_psel,
+    input logic                                                 apb_penable,
+    input logic                                                 apb_pwrite,
+    input logic          [       ADDR_W-1:0]                    apb_paddr,
+    input logic          [       DATA_W-1:0]                    apb_pwdata,
+    input logic          [     DATA_W/8-1:0]                    apb_pstrb,
+    input logic                                                 apb_pready,
+    input logic                                                 apb_pslverr,
+    input logic                                                 link_regs_apply,
+    input logic                                                 link_regs_apply_epoch,
+    input timer_status_t                                        link_regs_status,
+    input logic          [  NUM_SECTORS-1:0]                    link_regs_crc_error,
+    input logic          [  NUM_SECTORS-1:0]                    link_regs_incomplete,
+    input logic          [  NUM_SECTORS-1:0]                    link_regs_align_error,
+    input logic                                                 link_regs_orbit_error,
+    input logic                                                 out_regs_frame,
+    input logic                                                 out_regs_empty,
+    input logic                                                 tag_regs_weights_loaded,
+    input logic                                                 regs_link_resync,
+    input logic                                                 regs_link_apply_block,
+    input cfg_bank_t     [              1:0]                    regs_cfg_bank,
+    input tag_bank_t     [              1:0]                    regs_tag_bank,
+    input logic                                                 bus_weight_write,
+    input logic                                                 bus_read_only,
+    input logic                                                 access_ready_q,
+    input logic                                                 weight_hold,
+    input logic                                                 counter_clear_q,
+    input logic          [  NUM_SECTORS-1:0][ERROR_COUNT_W-1:0] crc_count,
+    input logic          [  NUM_SECTORS-1:0][ERROR_COUNT_W-1:0] align_count,
+    input logic          [  NUM_SECTORS-1:0][ERROR_COUNT_W-1:0] incomplete_count,
+    input logic          [  NUM_SECTORS-1:0]                    crc_sticky,
+    input logic          [  NUM_SECTORS-1:0]                    align_sticky,
+    input logic          [  NUM_SECTORS-1:0]                    incomplete_sticky,
+    input logic          [  NUM_SECTORS-1:0]                    crc_sticky_clear,
+    input logic          [  NUM_SECTORS-1:0]                    align_sticky_clear,
+    input logic          [  NUM_SECTORS-1:0]                    incomplete_sticky_clear,
+    input logic          [FRAME_COUNT_W-1:0]                    crossing_count,
+    input logic          [FRAME_COUNT_W-1:0]                    empty_count,
+    input logic          [ERROR_COUNT_W-1:0]                    orbit_error_count
 );
 
   localparam int unsigned HOLD_WINDOW_MAX = 48;
@@ -211,6 +228,99 @@ module pjt_regs_checker
         (crc_count[link] == crc_count_q[link]) || (crc_count[link] == crc_count_next[link]));
   end
 
+  // ---------------------------------------------------------------------------
+  // Cover points: bus
+  // ---------------------------------------------------------------------------
+  cov_apb_wait_state :
+  cover property (@(posedge clk) disable iff (!rst_n) apb_waiting);
+
+  cov_apb_extra_wait_states :
+  cover property (@(posedge clk) disable iff (!rst_n) apb_waiting ##1 apb_waiting);
+
+  cov_pslverr_unmapped :
+  cover property (@(posedge clk) disable iff (!rst_n) apb_pslverr && !bus_read_only);
+
+  cov_pslverr_read_only_write :
+  cover property (@(posedge clk) disable iff (!rst_n) apb_pslverr && apb_pwrite && bus_read_only);
+
+  // ---------------------------------------------------------------------------
+  // Cover points: weight writes
+  // ---------------------------------------------------------------------------
+  logic weight_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_held_q <= 1'b0;
+    end else if (apb_pready) begin
+      weight_held_q <= 1'b0;
+    end else if (apb_waiting && bus_weight_write && weight_hold) begin
+      weight_held_q <= 1'b1;
+    end
+  end
+
+  cov_weight_write_mid_orbit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apb_pready && bus_weight_write && link_regs_status.locked && !weight_hold);
+
+  cov_weight_write_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apb_waiting && bus_weight_write && weight_hold);
+
+  cov_weight_write_cut_by_apply :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      access_ready_q && bus_weight_write && link_regs_apply);
+
+  cov_weight_write_after_hold :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apb_pready && bus_weight_write && weight_held_q);
+
+  cov_resync_in_weight_window :
+  cover property (@(posedge clk) disable iff (!rst_n) regs_link_resync && weight_hold);
+
+  // ---------------------------------------------------------------------------
+  // Cover points: counters and sticky flags
+  // ---------------------------------------------------------------------------
+  logic error_count_saturated;
+
+  always_comb begin
+    error_count_saturated = (&orbit_error_count) && link_regs_orbit_error;
+    for (int unsigned link = 0; link < NUM_SECTORS; link++) begin
+      if (((&crc_count[link]) && link_regs_crc_error[link]) ||
+          ((&align_count[link]) && link_regs_align_error[link]) ||
+          ((&incomplete_count[link]) && link_regs_incomplete[link])) begin
+        error_count_saturated = 1'b1;
+      end
+    end
+  end
+
+  cov_counter_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) !counter_clear_q && error_count_saturated);
+
+  cov_counter_clear_meets_increment :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      counter_clear_q && (out_regs_frame || out_regs_empty || link_regs_orbit_error ||
+      |link_regs_crc_error || |link_regs_align_error || |link_regs_incomplete));
+
+  logic sticky_cleared;
+  logic sticky_set_meets_clear;
+
+  assign sticky_cleared = |{
+    crc_sticky & crc_sticky_clear,
+    align_sticky & align_sticky_clear,
+    incomplete_sticky & incomplete_sticky_clear
+  };
+  assign sticky_set_meets_clear = |{
+    crc_sticky_clear & link_regs_crc_error,
+    align_sticky_clear & link_regs_align_error,
+    incomplete_sticky_clear & link_regs_incomplete
+  };
+
+  cov_sticky_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) sticky_cleared);
+
+  cov_sticky_set_meets_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) sticky_set_meets_clear);
+
 endmodule
 
 bind pjt_regs pjt_regs_checker #(
@@ -229,15 +339,32 @@ bind pjt_regs pjt_regs_checker #(
     .apb_pslverr            (apb_pslverr),
     .link_regs_apply        (link_regs_apply),
     .link_regs_apply_epoch  (link_regs_apply_epoch),
+    .link_regs_status       (link_regs_status),
+    .link_regs_crc_error    (link_regs_crc_error),
+    .link_regs_incomplete   (link_regs_incomplete),
+    .link_regs_align_error  (link_regs_align_error),
+    .link_regs_orbit_error  (link_regs_orbit_error),
+    .out_regs_frame         (out_regs_frame),
+    .out_regs_empty         (out_regs_empty),
     .tag_regs_weights_loaded(tag_regs_weights_loaded),
     .regs_link_resync       (regs_link_resync),
     .regs_link_apply_block  (regs_link_apply_block),
     .regs_cfg_bank          (regs_cfg_bank),
     .regs_tag_bank          (regs_tag_bank),
     .bus_weight_write       (bus_weight_write),
+    .bus_read_only          (bus_read_only),
+    .access_ready_q         (access_ready_q),
     .weight_hold            (weight_hold),
     .counter_clear_q        (counter_clear_q),
     .crc_count              (crc_count),
+    .align_count            (align_count),
+    .incomplete_count       (incomplete_count),
+    .crc_sticky             (crc_sticky),
+    .align_sticky           (align_sticky),
+    .incomplete_sticky      (incomplete_sticky),
+    .crc_sticky_clear       (crc_sticky_clear),
+    .align_sticky_clear     (align_sticky_clear),
+    .incomplete_sticky_clear(incomplete_sticky_clear),
     .crossing_count         (crossing_count),
     .empty_count            (empty_count),
     .orbit_error_count      (orbit_error_count)

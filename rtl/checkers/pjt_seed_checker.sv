@@ -8,16 +8,17 @@ module pjt_seed_checker
 ) (
     // The checker reads only some fields of the records.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                          clk,
-    input logic                          rst_n,
-    input ring_ctl_t                     window_seed_ctl_s9,
-    input logic      [  NUM_SECTORS-1:0] seed_s9,
-    input ring_ctl_t                     seed_sort_ctl_s10,
-    input jet_t      [NUM_SECTORS/2-1:0] seed_sort_cand_s10,
-    input logic                          sort_out_valid_s16,
-    input top_t                          sort_out_top_s16,
-    input logic                          seed_out_veto_valid_s17,
-    input logic      [         JETS-1:0] seed_out_veto_s17
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input ring_ctl_t                                                window_seed_ctl_s9,
+    input logic      [              2:0][NUM_SECTORS-1:0][ET_W-1:0] window_seed_et_s9,
+    input logic      [  NUM_SECTORS-1:0]                            seed_s9,
+    input ring_ctl_t                                                seed_sort_ctl_s10,
+    input jet_t      [NUM_SECTORS/2-1:0]                            seed_sort_cand_s10,
+    input logic                                                     sort_out_valid_s16,
+    input top_t                                                     sort_out_top_s16,
+    input logic                                                     seed_out_veto_valid_s17,
+    input logic      [         JETS-1:0]                            seed_out_veto_s17
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -95,6 +96,55 @@ module pjt_seed_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     seed_out_veto_valid_s17 |-> (seed_out_veto_s17 & ~jet_valid_q) == '0);
 
+  // ---------------------------------------------------------------------------
+  // Cover points: seeds
+  // ---------------------------------------------------------------------------
+  localparam int unsigned LAST_SECTOR = NUM_SECTORS - 1;
+
+  logic                   wrap_low_taken;
+  logic                   wrap_high_taken;
+  logic [NUM_SECTORS-1:0] plateau_seed;
+
+  assign wrap_low_taken = (window_seed_et_s9[0][LAST_SECTOR] | window_seed_et_s9[1][LAST_SECTOR] |
+      window_seed_et_s9[2][LAST_SECTOR]) != '0;
+  assign wrap_high_taken = (window_seed_et_s9[0][0] | window_seed_et_s9[1][0] |
+      window_seed_et_s9[2][0]) != '0;
+
+  // Seeds may equal their later neighbours only.
+  always_comb begin
+    for (int unsigned sector = 0; sector < NUM_SECTORS; sector++) begin
+      int unsigned minus;
+      int unsigned plus;
+      logic [ET_W-1:0] et;
+      minus = (sector + NUM_SECTORS - 1) % NUM_SECTORS;
+      plus = (sector + 1) % NUM_SECTORS;
+      et = window_seed_et_s9[1][sector];
+      plateau_seed[sector] = seed_s9[sector] && (et == window_seed_et_s9[1][plus] ||
+          et == window_seed_et_s9[2][minus] || et == window_seed_et_s9[2][sector] ||
+          et == window_seed_et_s9[2][plus]);
+    end
+  end
+
+  cov_phi_wrap_low :
+  cover property (@(posedge clk) disable iff (!rst_n) seed_s9[0] && wrap_low_taken);
+
+  cov_phi_wrap_high :
+  cover property (@(posedge clk) disable iff (!rst_n) seed_s9[LAST_SECTOR] && wrap_high_taken);
+
+  cov_plateau_seed :
+  cover property (@(posedge clk) disable iff (!rst_n) plateau_seed != '0);
+
+  // ---------------------------------------------------------------------------
+  // Cover points: veto
+  // ---------------------------------------------------------------------------
+  cov_veto_set :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    seed_out_veto_valid_s17 && seed_out_veto_s17 != '0);
+
+  cov_veto_clear :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    seed_out_veto_valid_s17 && (jet_valid_q & ~seed_out_veto_s17) != '0);
+
 endmodule
 
 bind pjt_seed pjt_seed_checker #(
@@ -103,6 +153,7 @@ bind pjt_seed pjt_seed_checker #(
     .clk                    (clk),
     .rst_n                  (rst_n),
     .window_seed_ctl_s9     (window_seed_ctl_s9),
+    .window_seed_et_s9      (window_seed_et_s9),
     .seed_s9                (seed_s9),
     .seed_sort_ctl_s10      (seed_sort_ctl_s10),
     .seed_sort_cand_s10     (seed_sort_cand_s10),

@@ -12,6 +12,7 @@ module pjt_sort_checker
     input ring_ctl_t                      seed_sort_ctl_s10,
     input jet_t      [NUM_CANDIDATES-1:0] seed_sort_cand_s10,
     input logic                           network_valid_s15,
+    input logic                           network_first_s15,
     input jet_t      [          JETS-1:0] network_jet_s15,
     input logic                           sort_out_valid_s16,
     input top_t                           sort_out_top_s16
@@ -161,6 +162,52 @@ module pjt_sort_checker
   ))
   else $error("result without a crossing or with the wrong context");
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  // A tie between neighbours of the ordered list is settled by eta when the
+  // etas differ and by phi otherwise.
+  function automatic logic list_tie(jet_t [JETS-1:0] list, logic same_eta);
+    logic found;
+    found = 1'b0;
+    for (int unsigned i = 0; i + 1 < JETS; i++) begin
+      if (list[i].valid && list[i+1].valid && list[i].et == list[i+1].et &&
+          (list[i].eta == list[i+1].eta) == same_eta) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  logic running_full_s15;
+  logic running_beaten_s15;
+
+  // The list is packed valid first, so its last slot tells that it is full.
+  assign running_full_s15 = sort_out_top_s16.jet[JETS-1].valid;
+  assign running_beaten_s15 = sort_key(network_jet_s15[0]) > sort_key(sort_out_top_s16.jet[JETS-1]);
+
+  cov_tie_eta :
+  cover property (@(posedge clk) disable iff (!rst_n) sort_out_valid_s16 && list_tie(
+      sort_out_top_s16.jet, 1'b0
+  ));
+
+  cov_tie_phi :
+  cover property (@(posedge clk) disable iff (!rst_n) sort_out_valid_s16 && list_tie(
+      sort_out_top_s16.jet, 1'b1
+  ));
+
+  cov_running_list_replaced :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    network_valid_s15 && !network_first_s15 && running_full_s15 && running_beaten_s15);
+
+  cov_fewer_than_six_jets :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    sort_out_valid_s16 && sort_out_top_s16.jet[0].valid && !sort_out_top_s16.jet[JETS-1].valid);
+
+  cov_no_jets :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    sort_out_valid_s16 && !sort_out_top_s16.jet[0].valid);
+
 endmodule
 
 bind pjt_sort pjt_sort_checker #(
@@ -172,6 +219,7 @@ bind pjt_sort pjt_sort_checker #(
     .seed_sort_ctl_s10 (seed_sort_ctl_s10),
     .seed_sort_cand_s10(seed_sort_cand_s10),
     .network_valid_s15 (network_ctl_s15.valid),
+    .network_first_s15 (network_ctl_s15.first),
     .network_jet_s15   (network_jet_s15),
     .sort_out_valid_s16(sort_out_valid_s16),
     .sort_out_top_s16  (sort_out_top_s16)

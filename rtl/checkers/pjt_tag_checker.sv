@@ -10,6 +10,7 @@ module pjt_tag_checker
     input logic                                             clk,
     input logic                                             rst_n,
     input logic                                             sort_tag_valid_s16,
+    input top_t                                             sort_tag_top_s16,
     input logic                                             schedule_idle,
     input logic          [PERIOD_SLOT_W-1:0]                schedule_slot,
     input logic                                             schedule_capture,
@@ -236,12 +237,49 @@ module pjt_tag_checker
       schedule_block_dense_op.valid
   ))));
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  localparam logic [RING_W-1:0] LAST_RING = RING_W'(RINGS - 1);
+
+  jet_t [TAG_JETS-1:0] captured_jet;
+
+  assign captured_jet = sort_tag_top_s16.jet[TAG_JETS-1:0];
+
+  cov_tag_jet1_absent :
+  cover property (@(posedge clk) disable iff (!rst_n) schedule_capture && !captured_jet[0].valid);
+
+  cov_tag_jet2_absent :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      schedule_capture && captured_jet[0].valid && !captured_jet[1].valid);
+
+  cov_tag_jet3_absent :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      schedule_capture && captured_jet[1].valid && !captured_jet[2].valid);
+
+  cov_tag_jet4_absent :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      schedule_capture && captured_jet[2].valid && !captured_jet[3].valid);
+
+  cov_tag_new_epoch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      schedule_capture && conv_loaded && sort_tag_top_s16.xing.epoch != conv_epoch);
+
+  cov_lead_jet_eta_low :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      schedule_capture && captured_jet[0].valid && captured_jet[0].eta == '0);
+
+  cov_lead_jet_eta_high :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      schedule_capture && captured_jet[0].valid && captured_jet[0].eta == LAST_RING);
+
 endmodule
 
 bind pjt_tag pjt_tag_checker u_tag_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .sort_tag_valid_s16     (sort_tag_valid_s16),
+    .sort_tag_top_s16       (sort_tag_top_s16),
     .schedule_idle          (u_schedule.idle),
     .schedule_slot          (u_schedule.slot_q),
     .schedule_capture       (u_schedule.capture),
