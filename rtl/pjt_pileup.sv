@@ -48,26 +48,29 @@ module pjt_pileup
   // ---------------------------------------------------------------------------
   // Stage 4: threshold, count and carry-save sum
   // ---------------------------------------------------------------------------
-  logic      [THRESHOLD_W-1:0]                 threshold_s3;
-  logic      [NUM_SECTORS-1:0][      ET_W-1:0] raw_s3;
-  logic      [NUM_SECTORS-1:0]                 below_s3;
-  logic      [NUM_SECTORS-1:0][RING_SUM_W-1:0] below_et_s3;
-  logic      [    COUNT_W-1:0]                 below_count_s3;
-  logic      [            1:0][RING_SUM_W-1:0] below_sum_s3;
+  logic      [NUM_SECTORS-1:0][       ET_W-1:0] raw_s3;
+  logic      [            1:0][NUM_SECTORS-1:0] below_bank_s3;
+  logic      [NUM_SECTORS-1:0]                  below_s3;
+  logic      [NUM_SECTORS-1:0][ RING_SUM_W-1:0] below_et_s3;
+  logic      [    COUNT_W-1:0]                  below_count_s3;
+  logic      [            1:0][ RING_SUM_W-1:0] below_sum_s3;
 
-  ring_ctl_t                                   ctl_s4;
-  region_t   [NUM_SECTORS-1:0]                 region_s4;
-  logic      [    COUNT_W-1:0]                 below_count_s4;
-  logic      [            1:0][RING_SUM_W-1:0] below_sum_s4;
+  ring_ctl_t                                    ctl_s4;
+  region_t   [NUM_SECTORS-1:0]                  region_s4;
+  logic      [    COUNT_W-1:0]                  below_count_s4;
+  logic      [            1:0][ RING_SUM_W-1:0] below_sum_s4;
 
-  assign threshold_s3 = regs_cfg_bank[link_ring_ctl_s3.xing.epoch].seed_threshold;
-
+  // Both banks' thresholds are compared and the epoch picks a result, so the
+  // epoch select is not ahead of the compares.
   always_comb begin
     below_count_s3 = '0;
     for (int unsigned sector = 0; sector < NUM_SECTORS; sector++) begin
       raw_s3[sector] = ET_W'(link_pileup_region_s3[sector].ecal)
                      + ET_W'(link_pileup_region_s3[sector].hcal);
-      below_s3[sector] = raw_s3[sector] < threshold_s3;
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        below_bank_s3[bank][sector] = raw_s3[sector] < regs_cfg_bank[bank].seed_threshold;
+      end
+      below_s3[sector] = below_bank_s3[link_ring_ctl_s3.xing.epoch][sector];
       below_et_s3[sector] = below_s3[sector] ? RING_SUM_W'(raw_s3[sector]) : '0;
       below_count_s3 = below_count_s3 + COUNT_W'(below_s3[sector]);
     end

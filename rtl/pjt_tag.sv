@@ -102,7 +102,7 @@ module pjt_tag
   logic                                                                block_dense_q;
   logic    [      CONV_LANES-1:0][            ACT_W-1:0]               block_activation_q;
   logic    [CONV_TAP_WEIGHTS-1:0][         WEIGHT_W-1:0]               block_conv_weight_q;
-  logic    [   DENSE_OUTPUTS-1:0][BLOCK_DENSE_LANES-1:0][WEIGHT_W-1:0] block_dense_weight_q;
+  logic    [   DENSE_OUTPUTS-1:0][BLOCK_DENSE_LANES-1:0][WEIGHT_W-1:0] block_member_weight_q;
   logic    [  CONV_POSITIONS-1:0][            ACT_W-1:0]               side_activation_q;
   logic    [       SIDE_MACS-1:0][         WEIGHT_W-1:0]               side_weight_q;
   logic    [   DENSE_OUTPUTS-1:0][            ACT_W-1:0]               output_activation_q;
@@ -129,7 +129,7 @@ module pjt_tag
       .block_dense_q          (block_dense_q),
       .block_activation_q     (block_activation_q),
       .block_conv_weight_q    (block_conv_weight_q),
-      .block_dense_weight_q   (block_dense_weight_q),
+      .block_member_weight_q  (block_member_weight_q),
       .side_op_q              (side_op_q),
       .side_activation_q      (side_activation_q),
       .side_weight_q          (side_weight_q),
@@ -157,9 +157,8 @@ module pjt_tag
               mac_first[conv_mac(o, y, x, ky, c)] = block_op_q.tap == '0;
               if (block_dense_member(ky, c)) begin
                 mac_enable[conv_mac(o, y, x, ky, c)] = block_op_q.valid;
-                mac_weight[conv_mac(o, y, x, ky, c)] = block_dense_q ?
-                    block_dense_weight_q[o][block_dense_lane(y, x, ky)] :
-                    block_conv_weight_q[(o*KERNEL+ky)*PATCH_CHANNELS+c];
+                mac_weight[conv_mac(o, y, x, ky, c)] =
+                    block_member_weight_q[o][block_dense_lane(y, x, ky)];
               end else begin
                 mac_enable[conv_mac(o, y, x, ky, c)] = block_op_q.valid && !block_dense_q;
                 mac_weight[conv_mac(o, y, x, ky, c)] =

@@ -25,7 +25,7 @@ module pjt_tag_operands
     output logic block_dense_q,
     output logic [CONV_LANES-1:0][ACT_W-1:0] block_activation_q,
     output logic [CONV_TAP_WEIGHTS-1:0][WEIGHT_W-1:0] block_conv_weight_q,
-    output logic [DENSE_OUTPUTS-1:0][BLOCK_DENSE_LANES-1:0][WEIGHT_W-1:0] block_dense_weight_q,
+    output logic [DENSE_OUTPUTS-1:0][BLOCK_DENSE_LANES-1:0][WEIGHT_W-1:0] block_member_weight_q,
     output op_tag_t side_op_q,
     output logic [CONV_POSITIONS-1:0][ACT_W-1:0] side_activation_q,
     output logic [SIDE_MACS-1:0][WEIGHT_W-1:0] side_weight_q,
@@ -57,6 +57,7 @@ module pjt_tag_operands
   logic   [      CONV_LANES-1:0][            ACT_W-1:0]               dense_lane_activation;
   logic   [CONV_TAP_WEIGHTS-1:0][         WEIGHT_W-1:0]               conv_tap_weight;
   logic   [   DENSE_OUTPUTS-1:0][BLOCK_DENSE_LANES-1:0][WEIGHT_W-1:0] dense_lane_weight;
+  logic   [   DENSE_OUTPUTS-1:0][BLOCK_DENSE_LANES-1:0][WEIGHT_W-1:0] conv_member_weight;
 
   always_comb begin
     unique case (schedule_conv_source)
@@ -121,6 +122,20 @@ module pjt_tag_operands
     end
   end
 
+  // conv weights of the dense member lanes
+  always_comb begin
+    for (int o = 0; o < CONV_CHANNELS; o++) begin
+      for (int y = 0; y < KERNEL; y++) begin
+        for (int x = 0; x < KERNEL; x++) begin
+          for (int ky = 0; ky < BLOCK_DENSE_TAPS; ky++) begin
+            conv_member_weight[o][block_dense_lane(y, x, ky)] =
+                conv_tap_weight[(o*KERNEL+ky)*PATCH_CHANNELS];
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       block_op_q    <= '0;
@@ -138,8 +153,15 @@ module pjt_tag_operands
     end else if (schedule_block_dense_op.valid) begin
       block_activation_q <= dense_lane_activation;
     end
+  end
+
+  // The member lanes take the weights of either block op here, so the MACs
+  // see a register and no mode select ahead of the multiply.
+  always_ff @(posedge clk) begin
     if (schedule_block_dense_op.valid) begin
-      block_dense_weight_q <= dense_lane_weight;
+      block_member_weight_q <= dense_lane_weight;
+    end else if (schedule_conv_op.valid) begin
+      block_member_weight_q <= conv_member_weight;
     end
   end
 

@@ -59,7 +59,6 @@ module pjt_window
   logic      [NUM_SECTORS-1:0][PHI5_W-1:0] phi5_s8;
   logic      [NUM_SECTORS-1:0][PHI5_W-1:0] phi5_s9;
   logic      [NUM_SECTORS-1:0][PHI5_W-1:0] phi5_s10;
-  logic      [NUM_SECTORS-1:0][PHI5_W-1:0] phi5_s11;
 
   assign history_shift_en = pileup_window_ctl_s7.valid | ctl_s8.valid | window_seed_ctl_s9.valid;
 
@@ -86,7 +85,31 @@ module pjt_window
       phi5_s8  <= phi5_s7;
       phi5_s9  <= phi5_s8;
       phi5_s10 <= phi5_s9;
-      phi5_s11 <= phi5_s10;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Eta edge enables, decoded a clock ahead
+  // ---------------------------------------------------------------------------
+  // Each enable tells whether a neighbouring row of the ring belongs to its
+  // crossing. It is registered beside the ring control, so the sums do not
+  // wait for a ring compare.
+  logic upper1_en_s8;
+  logic lower1_en_s8;
+  logic lower2_en_s8;
+  logic upper2_en_s9;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upper1_en_s8 <= 1'b1;
+      lower1_en_s8 <= 1'b0;
+      lower2_en_s8 <= 1'b0;
+      upper2_en_s9 <= 1'b1;
+    end else begin
+      upper1_en_s8 <= pileup_window_ctl_s7.ring != LAST_RING;
+      lower1_en_s8 <= pileup_window_ctl_s7.ring != '0;
+      lower2_en_s8 <= pileup_window_ctl_s7.ring > RING_W'(1);
+      upper2_en_s9 <= ctl_s8.ring < LAST_RING - 1'b1;
     end
   end
 
@@ -95,19 +118,14 @@ module pjt_window
   // ---------------------------------------------------------------------------
   // The arriving ring's phi sum and the ring sum are one five-operand add,
   // which maps to a carry-save tree ahead of a single 13-bit carry chain.
-  logic                               sum3_upper_en_s8;
-  logic                               sum3_lower_en_s8;
   logic [NUM_SECTORS-1:0][  ET_W-1:0] upper_et_s8;
   logic [NUM_SECTORS-1:0][PHI3_W-1:0] lower_phi3_s8;
   logic [NUM_SECTORS-1:0][SUM3_W-1:0] sum3_s8;
 
-  assign sum3_upper_en_s8 = ctl_s8.ring != LAST_RING;
-  assign sum3_lower_en_s8 = ctl_s8.ring != '0;
-
   always_comb begin
     for (int unsigned sector = 0; sector < NUM_SECTORS; sector++) begin
-      upper_et_s8[sector]   = sum3_upper_en_s8 ? pileup_window_et_s7[sector] : '0;
-      lower_phi3_s8[sector] = sum3_lower_en_s8 ? phi3_s9[sector] : '0;
+      upper_et_s8[sector]   = upper1_en_s8 ? pileup_window_et_s7[sector] : '0;
+      lower_phi3_s8[sector] = lower1_en_s8 ? phi3_s9[sector] : '0;
     end
     for (int unsigned sector = 0; sector < NUM_SECTORS; sector++) begin
       sum3_s8[sector] = SUM3_W'(upper_et_s8[wrap(sector, -1)]) + SUM3_W'(upper_et_s8[sector]) +
@@ -121,41 +139,49 @@ module pjt_window
       window_seed_sum3_s9  <= sum3_s8;
       window_seed_et_s9[2] <= upper_et_s8;
       window_seed_et_s9[1] <= et_s8;
-      window_seed_et_s9[0] <= sum3_lower_en_s8 ? window_seed_et_s9[1] : '0;
+      window_seed_et_s9[0] <= lower1_en_s8 ? window_seed_et_s9[1] : '0;
     end
   end
 
   // ---------------------------------------------------------------------------
   // 5x5 sum of the ring at s9
   // ---------------------------------------------------------------------------
-  logic                               sum5_upper2_en_s9;
-  logic                               sum5_upper1_en_s9;
-  logic                               sum5_lower1_en_s9;
-  logic                               sum5_lower2_en_s9;
+  // Rows eta + 1 to eta - 2 are in the history while the ring is at s8, so
+  // their sum is registered with the ring and only the arriving row eta + 2
+  // is added at s9.
+  logic [NUM_SECTORS-1:0][PHI5_W-1:0] upper1_phi5_s8;
+  logic [NUM_SECTORS-1:0][PHI5_W-1:0] lower1_phi5_s8;
+  logic [NUM_SECTORS-1:0][PHI5_W-1:0] lower2_phi5_s8;
+  logic [NUM_SECTORS-1:0][SUM5_W-1:0] rows_phi5_s8;
+  logic [NUM_SECTORS-1:0][SUM5_W-1:0] rows_phi5_s9;
   logic [NUM_SECTORS-1:0][  ET_W-1:0] upper2_et_s9;
-  logic [NUM_SECTORS-1:0][PHI5_W-1:0] upper1_phi5_s9;
-  logic [NUM_SECTORS-1:0][PHI5_W-1:0] lower1_phi5_s9;
-  logic [NUM_SECTORS-1:0][PHI5_W-1:0] lower2_phi5_s9;
   logic [NUM_SECTORS-1:0][SUM5_W-1:0] sum5_s9;
-
-  assign sum5_upper2_en_s9 = window_seed_ctl_s9.ring < LAST_RING - 1'b1;
-  assign sum5_upper1_en_s9 = window_seed_ctl_s9.ring != LAST_RING;
-  assign sum5_lower1_en_s9 = window_seed_ctl_s9.ring != '0;
-  assign sum5_lower2_en_s9 = window_seed_ctl_s9.ring > RING_W'(1);
 
   always_comb begin
     for (int unsigned sector = 0; sector < NUM_SECTORS; sector++) begin
-      upper2_et_s9[sector]   = sum5_upper2_en_s9 ? pileup_window_et_s7[sector] : '0;
-      upper1_phi5_s9[sector] = sum5_upper1_en_s9 ? phi5_s8[sector] : '0;
-      lower1_phi5_s9[sector] = sum5_lower1_en_s9 ? phi5_s10[sector] : '0;
-      lower2_phi5_s9[sector] = sum5_lower2_en_s9 ? phi5_s11[sector] : '0;
+      upper1_phi5_s8[sector] = upper1_en_s8 ? phi5_s7[sector] : '0;
+      lower1_phi5_s8[sector] = lower1_en_s8 ? phi5_s9[sector] : '0;
+      lower2_phi5_s8[sector] = lower2_en_s8 ? phi5_s10[sector] : '0;
+      rows_phi5_s8[sector] = SUM5_W'(upper1_phi5_s8[sector]) + SUM5_W'(phi5_s8[sector]) +
+          SUM5_W'(lower1_phi5_s8[sector]) + SUM5_W'(lower2_phi5_s8[sector]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctl_s8.valid) begin
+      rows_phi5_s9 <= rows_phi5_s8;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned sector = 0; sector < NUM_SECTORS; sector++) begin
+      upper2_et_s9[sector] = upper2_en_s9 ? pileup_window_et_s7[sector] : '0;
     end
     for (int unsigned sector = 0; sector < NUM_SECTORS; sector++) begin
       sum5_s9[sector] = SUM5_W'(upper2_et_s9[wrap(sector, -2)]) +
           SUM5_W'(upper2_et_s9[wrap(sector, -1)]) + SUM5_W'(upper2_et_s9[sector]) +
           SUM5_W'(upper2_et_s9[wrap(sector, 1)]) + SUM5_W'(upper2_et_s9[wrap(sector, 2)]) +
-          SUM5_W'(upper1_phi5_s9[sector]) + SUM5_W'(phi5_s9[sector]) +
-          SUM5_W'(lower1_phi5_s9[sector]) + SUM5_W'(lower2_phi5_s9[sector]);
+          rows_phi5_s9[sector];
     end
   end
 
