@@ -12,12 +12,27 @@ set_clock_uncertainty 50 [get_clocks clk]
 # ------------------------------------------------------------------------------
 # Port delays
 # ------------------------------------------------------------------------------
-set data_inputs [get_ports {link_valid* link_data* orbit_marker apb_p*}]
-set_input_delay  -max [expr {0.2 * $clock_period}] -clock clk $data_inputs
-set_input_delay  -min 0                           -clock clk $data_inputs
-set_output_delay -max [expr {0.2 * $clock_period}] -clock clk [all_outputs]
-set_output_delay -min 0                           -clock clk [all_outputs]
+# An output holds 50 ps past the edge, 100 ps with the uncertainty, which is
+# the earliest input change that the units assume.
+set input_max  [expr {0.2 * $clock_period}]
+set input_min  100
+set output_max [expr {0.2 * $clock_period}]
+set output_min -50
 
-# The reset is asynchronous and released through the synchronizer wrapper, so
-# its tree is not timed before placement.
-set_false_path -from [get_ports rst_n]
+set inputs [all_inputs -no_clocks]
+set_input_delay  -max $input_max  -clock clk $inputs
+set_input_delay  -min $input_min  -clock clk $inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
+
+# ------------------------------------------------------------------------------
+# Reset
+# ------------------------------------------------------------------------------
+# Reset pins are not timed until the reset tree is buffered, because the
+# unbuffered tree gives meaningless recovery figures. The layout takes this
+# exception back at clock tree synthesis where rst_n is the synchronized reset
+# of a unit. On the block it stays, because rst_n feeds only the synchronizer.
+set reset_port [get_ports -quiet rst_n]
+if {[llength $reset_port] > 0} {
+  set_false_path -from $reset_port
+}
