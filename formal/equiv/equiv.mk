@@ -10,7 +10,7 @@ TAG_SOURCES = rtl/pjt_tag_schedule.sv rtl/pjt_tag_weights.sv rtl/pjt_tag_operand
 
 # Renamed mutant copies
 mutant-copies:
-	@python3 $(EQUIV_DIR)/make_copies.py m25 --out $(EQUIV_BUILD)/m25 --files rtl/pjt_tag_requant.sv
+	@python3 $(EQUIV_DIR)/make_copies.py m24 --out $(EQUIV_BUILD)/m24 --files $(TAG_SOURCES)
 	@python3 $(EQUIV_DIR)/make_copies.py m01 --out $(EQUIV_BUILD)/m01 --files rtl/pjt_link_read.sv
 	@python3 $(EQUIV_DIR)/make_copies.py m20 --out $(EQUIV_BUILD)/m20 --files rtl/pjt_seed.sv
 	@python3 $(EQUIV_DIR)/make_copies.py m26 --out $(EQUIV_BUILD)/m26 --files $(TAG_SOURCES)
@@ -19,8 +19,7 @@ mutant-copies:
 mutant-proofs: mutant-copies
 	@rm -rf $(EQUIV_BUILD)/proofs
 	@mkdir -p $(EQUIV_BUILD)/proofs
-	cd $(EQUIV_DIR) && sby -f -d $(EQUIV_BUILD)/proofs/tag_reads tag_reads.sby
-	cd $(EQUIV_DIR) && sby -f -d $(EQUIV_BUILD)/proofs/m25_requant m25_requant.sby
+	cd $(EQUIV_DIR) && sby -f -d $(EQUIV_BUILD)/proofs/m24 m24.sby
 	cd $(EQUIV_DIR) && sby -f -d $(EQUIV_BUILD)/proofs/m01 m01.sby
 	cd $(EQUIV_DIR) && sby -f -d $(EQUIV_BUILD)/proofs/m20 m20.sby
 	cd $(EQUIV_DIR) && sby -f --prefix $(EQUIV_BUILD)/proofs/m26 m26.sby

@@ -143,7 +143,7 @@ def build_plan(rng):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def tag_scores_match_reference(dut):
-    """Scores, their cycles, weight loads and MAC busy figure."""
+    """Scores, their cycles and hold, weight loads and MAC busy figure."""
     rng = np.random.default_rng(int(cocotb.RANDOM_SEED) if hasattr(cocotb, "RANDOM_SEED") else 7)
     crossings, epoch_starts = build_plan(rng)
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
@@ -185,6 +185,8 @@ async def tag_scores_match_reference(dut):
     loads = []
     ops_per_cycle = {}
     scramble_pending = False
+    held_score = None
+    score_moves = []
 
     for cycle in range(end):
         await FallingEdge(dut.clk)
@@ -194,6 +196,14 @@ async def tag_scores_match_reference(dut):
         for j in range(TAG_JETS):
             if score_valid >> j & 1:
                 pulses[j].append((cycle, score_word >> (8 * j) & 0xFF))
+        # The score register loads only for a pulse, so the port holds
+        # the last score until the next one.
+        if score_valid:
+            held_score = score_word
+        elif held_score is not None:
+            idle_word = dut.score.value
+            if not idle_word.is_resolvable or int(idle_word) != held_score:
+                score_moves.append(cycle)
         if int(dut.weights_loaded.value):
             loads.append(cycle)
             scramble_pending = True
@@ -245,6 +255,11 @@ async def tag_scores_match_reference(dut):
     for j in range(TAG_JETS):
         dut._log.info("jet %d score pulse at s(b) + %s", j, sorted(offsets[j]))
     dut._log.info("%d of %d scores nonzero", nonzero, TAG_JETS * len(crossings))
+
+    # score port between pulses
+    if score_moves:
+        failures.append(f"score changed between pulses in {len(score_moves)} cycles, "
+                        f"first at cycle {score_moves[0]}")
 
     # weight loads: one for each epoch's first crossing, inside the window
     if len(loads) != len(first_crossings):
