@@ -141,6 +141,7 @@ clean:
 # Synthesis of both builds, area per unit and worst slack
 # ------------------------------------------------------------------------------
 include tools/synth.mk
+include tools/pnr.mk
 
 # ------------------------------------------------------------------------------
 # Coverage, formal proofs, mutants
