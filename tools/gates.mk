@@ -1,0 +1,80 @@
+# ==============================================================================
+# gates.mk : layout equivalence and gate-level simulation
+# ==============================================================================
+
+# ------------------------------------------------------------------------------
+# Equivalence of each routed layout against its RTL
+# ------------------------------------------------------------------------------
+EQUIV_EXE          ?= eqcheck
+PNR_EQUIV_FROM     ?= $(PNR_BUILD)
+PNR_EQUIV_BUILD     = $(BUILD)/pnr_equiv
+PNR_EQUIV_BUDGET   ?= 1800
+PNR_EQUIV_THREADS  ?= 2
+PNR_EQUIV_JOBS     ?= 1
+PNR_EQUIV_CLOCKS    = clk
+PNR_EQUIV_PHYSICAL  = TAPCELL_* FILLER* DECAP*
+
+# Routed netlist of one layout in its ORFS results
+pnr_equiv_netlist = $(PNR_EQUIV_FROM)/$(1)/results/asap7/$(strip $(PNR_TOP_$(1)))/base/6_final.v
+
+.PHONY: pnr-equiv gate-sim gate-reset-x
+
+# Each layout of PNR_LAYOUTS, where a missing netlist or an open proof fails
+pnr-equiv: venv
+	@test -n "$(strip $(PNR_LAYOUTS))" || { echo "pnr-equiv: PNR_LAYOUTS lists no layout"; exit 1; }
+	@rm -rf $(PNR_EQUIV_BUILD)
+	@$(MAKE) --no-print-directory -k -j $(PNR_EQUIV_JOBS) $(addprefix pnr-equiv-,$(PNR_LAYOUTS)); \
+	  $(VENV_BIN)/python tools/equiv_summary.py $(PNR_EQUIV_BUILD) $(EQUIV_EXE) $(PNR_LAYOUTS)
+
+pnr-equiv-%: venv
+	@command -v $(EQUIV_EXE) >/dev/null || { echo "equivalence checker $(EQUIV_EXE) not found"; exit 1; }
+	@command -v $(SYNTH_EXE) >/dev/null || { echo "synthesis tool $(SYNTH_EXE) not found"; exit 1; }
+	@test -n "$(strip $(PNR_TOP_$*))" || { echo "pnr-equiv: layout $* is not listed"; exit 1; }
+	@$(VENV_BIN)/python tools/equiv_layout.py --name $* --top $(strip $(PNR_TOP_$*)) \
+	  --filelist $(strip $(PNR_FILES_$*)) --params "$(strip $(PNR_PARAMS_$*))" \
+	  --netlist $(call pnr_equiv_netlist,$*) --layout-input $(PNR_EQUIV_FROM)/$*/synth/netlist.v \
+	  --work $(PNR_EQUIV_BUILD)/$* --job tools/equiv_job.yaml \
+	  $(foreach lib,$(SYNTH_LIBS),--lib=$(lib)) $(foreach cell,$(SYNTH_DONT_USE),--dont-use='$(cell)') \
+	  --sdc syn/pjt_top.sdc $(foreach clock,$(PNR_EQUIV_CLOCKS),--clock=$(clock)) \
+	  $(foreach cell,$(PNR_EQUIV_PHYSICAL),--physical='$(cell)') \
+	  --budget $(PNR_EQUIV_BUDGET) --threads $(PNR_EQUIV_THREADS) --synth $(SYNTH_EXE) --checker $(EQUIV_EXE)
+
+# ------------------------------------------------------------------------------
+# Gate-level simulation of the synthesized builds
+# ------------------------------------------------------------------------------
+GATE_CELLS     = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_MODELS    = $(sort $(wildcard $(GATE_CELLS)/*RVT*.v)) $(GATE_CELLS)/empty.v
+GATE_BUILDS    = cluster tag
+GATE_JOBS     ?= 2
+GATE_RESET_TB  = dv/tests/gates/pjt_gate_reset_tb.sv
+
+# The cell models run without their specify blocks. Their 10 ps precision
+# cannot hold the testbench's 125 ps steps, so the whole run takes 1 ps.
+GATE_SIM_OPTIONS = -nospecify --timescale-override 1ns/1ps
+
+# $(call gate_files,BUILD_NAME)
+gate_files = $(GATE_MODELS) $(BUILD)/synth/$(1)/netlist.v $(GATE_SIM_OPTIONS)
+
+# $(call gate_netlist_check,BUILD_NAME)
+define gate_netlist_check
+	@test -f $(BUILD)/synth/$(1)/netlist.v || { echo "no netlist $(BUILD)/synth/$(1)/netlist.v: run make synth"; exit 1; }
+endef
+
+gate-sim: venv
+	@$(MAKE) --no-print-directory -k -j $(GATE_JOBS) $(addprefix gate-sim-,$(GATE_BUILDS))
+
+gate-reset-x: venv
+	@$(MAKE) --no-print-directory -k -j $(GATE_JOBS) $(addprefix gate-reset-x-,$(GATE_BUILDS))
+
+# The netlist carries no parameters, so the testbench takes the build from the environment
+gate-sim-cluster gate-reset-x-cluster: export TAG_BUILD = 0
+gate-sim-tag gate-reset-x-tag: export TAG_BUILD = 1
+
+$(addprefix gate-sim-,$(GATE_BUILDS)): gate-sim-%: venv
+	$(call gate_netlist_check,$*)
+	$(call run_cocotb,pjt_top,$(call gate_files,$*),test_gates,dv/tests/gates,,$(BUILD)/gate_sim/$*,$(SEED),)
+
+# Flops start at x, with no random fill
+$(addprefix gate-reset-x-,$(GATE_BUILDS)): gate-reset-x-%: venv
+	$(call gate_netlist_check,$*)
+	$(call run_sv_tb,pjt_gate_reset_tb,$(call gate_files,$*) $(GATE_RESET_TB),,$(BUILD)/gate_reset_x/$*,$(SEED))
