@@ -14,7 +14,7 @@ CHECK_TAG_F = rtl/checkers_tag.f
 
 include tools/sim.mk
 
-.PHONY: all lint test elab synth venv sim clean
+.PHONY: all lint test elab synth pnr venv sim clean
 all: lint test elab
 
 # ------------------------------------------------------------------------------
@@ -70,12 +70,13 @@ TAG_FILES  = $(UNIT_PKG) $(filter rtl/pjt_map.sv rtl/pjt_tag%,$(shell grep -v '^
              $(filter rtl/checkers/pjt_map% rtl/checkers/pjt_tag%,$(shell cat $(CHECK_TAG_F))) \
              dv/tests/unit/pjt_tag_tb.sv
 
-TOP_BOTH     = test_top_corners test_top_links test_top_timer test_top_config test_top_review test_top_registers \
-               test_top_random \
-               test_top_random_faults test_top_cover
-TOP_TAG_ONLY = test_top_tag test_top_cover_tag
-TOP_TARGETS  = $(foreach m,$(TOP_BOTH),top-cluster-$(m) top-tag-$(m)) \
-               $(foreach m,$(TOP_TAG_ONLY),top-tag-$(m))
+TOP_BOTH         = test_top_corners test_top_links test_top_timer test_top_config test_top_review \
+                   test_top_registers test_top_random test_top_random_faults test_top_cover test_top_cover_timing
+TOP_TAG_ONLY     = test_top_tag test_top_cover_tag
+TOP_CLUSTER_ONLY = test_top_saturation
+TOP_TARGETS      = $(foreach m,$(TOP_BOTH),top-cluster-$(m) top-tag-$(m)) \
+                   $(foreach m,$(TOP_TAG_ONLY),top-tag-$(m)) \
+                   $(foreach m,$(TOP_CLUSTER_ONLY),top-cluster-$(m))
 
 RANDOM_STATE_TARGETS = random-state-cluster-test_top_links random-state-tag-test_top_links
 
@@ -142,6 +143,7 @@ clean:
 # ------------------------------------------------------------------------------
 include tools/synth.mk
 include tools/pnr.mk
+include tools/gates.mk
 
 # ------------------------------------------------------------------------------
 # Coverage, formal proofs, mutants
@@ -158,3 +160,14 @@ synth: venv
 	$(call run_synth,0,$(CLUSTER_F),$(CLUSTER_UNITS),$(BUILD)/synth/cluster)
 	$(call run_synth,1,$(TAG_F),$(TAG_UNITS),$(BUILD)/synth/tag)
 	$(SYNTH_REPORT) $(BUILD)/synth "$(TAG_UNITS)"
+
+# ------------------------------------------------------------------------------
+# Sign-off: layouts, equivalence of the routed netlists, gate-level checks
+# ------------------------------------------------------------------------------
+# Every step runs even after a failed one, so one call reports them all.
+PNR_STEPS = synth pnr-layout pnr-equiv gate-sim gate-reset-x
+
+pnr: venv
+	@status=0; for step in $(PNR_STEPS); do \
+	  $(MAKE) --no-print-directory $$step || { echo "pnr: $$step failed"; status=1; }; \
+	done; exit $$status

@@ -559,12 +559,14 @@ never locks up. Writes to other registers, and all reads, are never held.
 9.5 Meeting requests
 --------------------
 
-Link errors reach the sticky flags and the error counters in fixed cycles.
-A CRC error or an incomplete frame is recorded in cycle c + 2, where c is
-the cycle in which word 13 of the frame is at the pins. An alignment error
-of crossing b is recorded in cycle s(b) + 15. A write that completes in the
-cycle of the record meets it as the table below says, one that completes a
-cycle later clears it.
+Events reach the sticky flags and the counters in fixed cycles. A CRC error
+or an incomplete frame is recorded in cycle c + 2, where c is the cycle in
+which word 13 of the frame is at the pins. An alignment error of crossing b
+is recorded in cycle s(b) + 15. An orbit error is recorded two cycles after
+its marker is at the pins, and a frame is counted in the cycle of its
+header. A write 1 to clear acts in the cycle in which its write completes,
+and COUNTER_CLEAR acts one cycle after its write completes. A clear and a
+record that fall in the same cycle meet as the table below says.
 
 The outcome wherever two requests meet on one register or resource is
 given in the following table.

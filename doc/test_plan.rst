@@ -28,24 +28,26 @@ it was reached. A test is given as module and test name.
 
 The test modules are listed in the following table.
 
-======================  ======  ==============================================
-Module                  Builds  Scope
-======================  ======  ==============================================
-test_top_corners        both    Clustering corner cases
-test_top_links          both    Link faults, framing recovery, reset in traffic
-test_top_timer          both    Orbit markers, alignment delay and resync
-test_top_config         both    Shadow registers, apply hold, register access
-test_top_review         both    Directed cases from the design review
-test_top_registers      both    Counter clear, address decode, reset values
-test_top_random         both    Long random runs with skewed links
-test_top_random_faults  both    Long random run with sparse link faults
-test_top_cover          both    Directed cases for the cover points
-test_top_tag            tag     Veto, weight writes and edge patches
-test_top_cover_tag      tag     Tagger schedule and edge patch scores
-test_link               unit    Link receivers, crossing timer and verdict
-test_sort               unit    Streaming sort at 9 and at 3 candidates
-test_tag                unit    Tagger against the NumPy reference
-======================  ======  ==============================================
+======================  =======  ==============================================
+Module                  Builds   Scope
+======================  =======  ==============================================
+test_top_corners        both     Clustering corner cases
+test_top_links          both     Link faults, framing recovery, reset in traffic
+test_top_timer          both     Orbit markers, alignment delay and resync
+test_top_config         both     Shadow registers, apply hold, register access
+test_top_review         both     Directed cases from the design review
+test_top_registers      both     Counter clear, address decode, reset values
+test_top_random         both     Long random runs with skewed links
+test_top_random_faults  both     Long random run with sparse link faults
+test_top_cover          both     Directed cases for the cover points
+test_top_cover_timing   both     Resync in the lock wait, counter clear meetings
+test_top_tag            tag      Veto, weight writes and edge patches
+test_top_cover_tag      tag      Tagger schedule and edge patch scores
+test_top_saturation     cluster  Orbit error counter at full scale
+test_link               unit     Link receivers, crossing timer and verdict
+test_sort               unit     Streaming sort at 9 and at 3 candidates
+test_tag                unit     Tagger against the NumPy reference
+======================  =======  ==============================================
 
 3 Features
 ==========
@@ -115,33 +117,33 @@ The marker, orbit error, apply and resync cases are covered as in the
 following table. Each orbit error reason is counted whenever it holds, so a
 marker that breaks two rules hits two points.
 
-=============================================  ==============================================  =================================
-Feature                                        Test                                            Cover point
-=============================================  ==============================================  =================================
-Marker locking the timer                       test_top_timer.test_align_delay_minimum         cov_marker_lock
-Lock pending for the alignment delay           test_top_timer.test_align_delay_maximum         cov_lock_pending
-Marker accepted while locked                   test_top_timer.test_orbit_of_101                cov_marker_accept
-Accepted marker pending                        test_top_timer.test_resync_with_marker_pending  cov_accept_pending
-Marker ignored during a drain                  test_top_cover.test_resync_while_unlocked       cov_marker_while_draining
-Orbit error, marker off phase                  test_top_timer.test_marker_errors               cov_orbit_error_off_phase
-Orbit error, orbit not a multiple of 4         test_top_timer.test_orbit_of_101                cov_orbit_error_not_multiple_of_4
-Orbit error, orbit under 8 crossings           test_link.short_orbits                          cov_orbit_error_short_orbit
-Orbit error, marker while a lock is pending    test_top_cover.test_orbit_error_kinds           cov_orbit_error_lock_pending
-Orbit error, marker while a marker is pending  test_top_cover.test_orbit_error_kinds           cov_orbit_error_accept_pending
-Alignment delay 0, 1 to 31, 32 to 62 and 63    test_top_timer.test_align_delay_minimum         cg_align_delay
+=============================================  ===============================================  =================================
+Feature                                        Test                                             Cover point
+=============================================  ===============================================  =================================
+Marker locking the timer                       test_top_timer.test_align_delay_minimum          cov_marker_lock
+Lock pending for the alignment delay           test_top_timer.test_align_delay_maximum          cov_lock_pending
+Marker accepted while locked                   test_top_timer.test_orbit_of_101                 cov_marker_accept
+Accepted marker pending                        test_top_timer.test_resync_with_marker_pending   cov_accept_pending
+Marker ignored during a drain                  test_top_cover.test_resync_while_unlocked        cov_marker_while_draining
+Orbit error, marker off phase                  test_top_timer.test_marker_errors                cov_orbit_error_off_phase
+Orbit error, orbit not a multiple of 4         test_top_timer.test_orbit_of_101                 cov_orbit_error_not_multiple_of_4
+Orbit error, orbit under 8 crossings           test_link.short_orbits                           cov_orbit_error_short_orbit
+Orbit error, marker while a lock is pending    test_top_cover.test_orbit_error_kinds            cov_orbit_error_lock_pending
+Orbit error, marker while a marker is pending  test_top_cover.test_orbit_error_kinds            cov_orbit_error_accept_pending
+Alignment delay 0, 1 to 31, 32 to 62 and 63    test_top_timer.test_align_delay_minimum          cg_align_delay
                                                test_top_timer.test_align_delay_above_minimum
                                                test_top_timer.test_resync_with_marker_pending
                                                test_top_timer.test_align_delay_maximum
-Apply at an orbit start                        test_top_config.test_shadow_writes_at_marker    cov_apply
-Apply held by APPLY_HOLD                       test_top_config.test_apply_hold                 cov_apply_held
-Resync while unlocked                          test_top_cover.test_resync_while_unlocked       cov_resync_unlocked
-Resync while a lock is pending                 none                                            cov_resync_lock_pending
-Resync while locked                            test_top_timer.test_resync_then_relock          cov_resync_locked
-Resync while an accepted marker is pending     test_top_timer.test_resync_with_marker_pending  cov_resync_accept_pending
-Resync while a crossing is read                test_top_review.test_resync_in_crossing_0       cov_resync_mid_crossing
-Resync during a drain                          test_top_cover.test_resync_while_draining       cov_resync_draining
-Resync in the cycle of a marker                test_link.drain_edges                           cov_resync_meets_marker
-=============================================  ==============================================  =================================
+Apply at an orbit start                        test_top_config.test_shadow_writes_at_marker     cov_apply
+Apply held by APPLY_HOLD                       test_top_config.test_apply_hold                  cov_apply_held
+Resync while unlocked                          test_top_cover.test_resync_while_unlocked        cov_resync_unlocked
+Resync while a lock is pending                 test_top_cover_timing.test_resync_mid_lock_wait  cov_resync_lock_pending
+Resync while locked                            test_top_timer.test_resync_then_relock           cov_resync_locked
+Resync while an accepted marker is pending     test_top_timer.test_resync_with_marker_pending   cov_resync_accept_pending
+Resync while a crossing is read                test_top_review.test_resync_in_crossing_0        cov_resync_mid_crossing
+Resync during a drain                          test_top_cover.test_resync_while_draining        cov_resync_draining
+Resync in the cycle of a marker                test_link.drain_edges                            cov_resync_meets_marker
+=============================================  ===============================================  =================================
 
 3.5 Register File
 -----------------
@@ -149,23 +151,23 @@ Resync in the cycle of a marker                test_link.drain_edges            
 The bus, weight write and counter cases are covered as in the following
 table. Weight writes exist in the tag build only.
 
-=============================================  ================================================  =================================
-Feature                                        Test                                              Cover point
-=============================================  ================================================  =================================
-Access with its one wait state                 test_top_config.test_register_access              cov_apb_wait_state
-Access with extra wait states                  test_top_tag.test_weight_write_in_hold_window     cov_apb_extra_wait_states
-PSLVERR for an address outside the map         test_top_registers.test_address_decode            cov_pslverr_unmapped
-PSLVERR for a write to a read-only register    test_top_registers.test_address_decode            cov_pslverr_read_only_write
-Weight write mid-orbit                         test_top_tag.test_weight_write_mid_orbit          cov_weight_write_mid_orbit
-Weight write held with PREADY low              test_top_tag.test_weight_write_in_hold_window     cov_weight_write_held
-Weight write cut short by an apply             test_top_tag.test_weight_update_across_marker     cov_weight_write_cut_by_apply
-Held weight write completing after the window  test_top_tag.test_weight_write_in_hold_window     cov_weight_write_after_hold
-Resync during a weight apply                   test_top_review.test_held_write_resync_in_tagger  cov_resync_in_weight_window
-Error counter saturated                        none                                              cov_counter_saturated
-COUNTER_CLEAR meeting a counter increment      test_top_registers.test_counter_clear             cov_counter_clear_meets_increment
-Sticky flag cleared                            test_top_cover.test_sticky_clear                  cov_sticky_clear
-Sticky flag set in the cycle of its clear      test_top_cover.test_sticky_set_meets_clear        cov_sticky_set_meets_clear
-=============================================  ================================================  =================================
+=============================================  ====================================================  =================================
+Feature                                        Test                                                  Cover point
+=============================================  ====================================================  =================================
+Access with its one wait state                 test_top_config.test_register_access                  cov_apb_wait_state
+Access with extra wait states                  test_top_tag.test_weight_write_in_hold_window         cov_apb_extra_wait_states
+PSLVERR for an address outside the map         test_top_registers.test_address_decode                cov_pslverr_unmapped
+PSLVERR for a write to a read-only register    test_top_registers.test_address_decode                cov_pslverr_read_only_write
+Weight write mid-orbit                         test_top_tag.test_weight_write_mid_orbit              cov_weight_write_mid_orbit
+Weight write held with PREADY low              test_top_tag.test_weight_write_in_hold_window         cov_weight_write_held
+Weight write cut short by an apply             test_top_tag.test_weight_update_across_marker         cov_weight_write_cut_by_apply
+Held weight write completing after the window  test_top_tag.test_weight_write_in_hold_window         cov_weight_write_after_hold
+Resync during a weight apply                   test_top_review.test_held_write_resync_in_tagger      cov_resync_in_weight_window
+Error counter saturated                        test_top_saturation.test_orbit_error_count_saturates  cov_counter_saturated
+COUNTER_CLEAR meeting a counter increment      test_top_cover_timing.test_counter_clear_at_header    cov_counter_clear_meets_increment
+Sticky flag cleared                            test_top_cover.test_sticky_clear                      cov_sticky_clear
+Sticky flag set in the cycle of its clear      test_top_cover.test_sticky_set_meets_clear            cov_sticky_set_meets_clear
+=============================================  ====================================================  =================================
 
 3.6 Tagger and Output
 ---------------------

@@ -56,7 +56,7 @@ COV_PARAMS_unit_tag        =
 
 # Runs as BUILD.MODULE, each into its own coverage file
 COV_RUNS = $(foreach m,$(TOP_TAG_ONLY) $(TOP_BOTH),tag.$(m)) \
-           $(foreach m,$(TOP_BOTH),cluster.$(m)) \
+           $(foreach m,$(TOP_BOTH) $(TOP_CLUSTER_ONLY),cluster.$(m)) \
            unit_sort.test_sort unit_sort_small.test_sort unit_link.test_link unit_tag.test_tag
 
 .PHONY: coverage

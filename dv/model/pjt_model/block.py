@@ -38,10 +38,13 @@ MAC_OPS = 3184
 COUNT_LIMIT = {"crossing": 0xFFFFFFFF, "empty": 0xFFFFFFFF, "orbit": 0xFFFF, "mac": 0xFFFFFFFF}
 LINK_COUNT_LIMIT = 0xFFFF
 
-# Link errors are recorded in c + 2 (frame end here is c + 1) and s(b) + 15
-# (verdict here is s(b) + 13)
+# Events are recorded in c + 2 (frame end here is c + 1), s(b) + 15 (verdict
+# here is s(b) + 13) and m + 2 (marker here is m), and COUNTER_CLEAR acts a
+# cycle after its write completes
 FRAME_ERROR_RECORD = 1
 ALIGN_ERROR_RECORD = 2
+ORBIT_ERROR_RECORD = 2
+COUNTER_CLEAR_DELAY = 1
 STICKY_ADDR = {"crc": ADDR_CRC_STICKY, "align": ADDR_ALIGN_STICKY, "incomplete": ADDR_INCOMPLETE_STICKY}
 LINK_COUNT_ADDR = {"crc": ADDR_CRC_COUNT, "align": ADDR_ALIGN_COUNT, "incomplete": ADDR_INCOMPLETE_COUNT}
 
@@ -179,7 +182,7 @@ class Block:
                 if self.lock_marker is None:
                     self.lock_marker = cycle
                 else:
-                    self.events.append((cycle, "orbit", None))
+                    self.events.append((cycle + ORBIT_ERROR_RECORD, "orbit", None))
             else:
                 target = cycle + 1 + self.delay
                 offset = target - self.next_start
@@ -187,7 +190,7 @@ class Block:
                 if self.pending_target is None and offset % RINGS == 0 and bc % 4 == 0 and bc >= 8:
                     self.pending_target = target
                 else:
-                    self.events.append((cycle, "orbit", None))
+                    self.events.append((cycle + ORBIT_ERROR_RECORD, "orbit", None))
 
     def start_crossing(self, cycle, bc, orbit_start):
         if orbit_start and not self.registers.apply_hold:
@@ -343,7 +346,7 @@ class Block:
                 return
         resync, clear = self.registers.write(addr, data, strobe)
         if clear:
-            self.counter_clears.append(cycle)
+            self.counter_clears.append(cycle + COUNTER_CLEAR_DELAY)
         if resync:
             self.resync(cycle)
 

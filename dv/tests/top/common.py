@@ -71,3 +71,52 @@ def expect_headers(table):
         return errors
 
     return check
+
+
+# -----------------------------------------------------------------------------
+# Counters of the reference model at a given cycle
+# -----------------------------------------------------------------------------
+COUNTER_LIMITS = {0x040: 0xFFFFFFFF, 0x044: 0xFFFFFFFF, 0x048: 0xFFFF, 0x04C: 0xFFFFFFFF}
+LINK_COUNTER_BASES = {"crc": 0x100, "align": 0x180, "incomplete": 0x200}
+LINK_COUNTER_LIMIT = 0xFFFF
+
+
+def reference_block(board):
+    """The model's block run on the recorded trace, kept on the scoreboard."""
+    block = getattr(board, "reference_block", None)
+    if block is None:
+        from pjt_model import Block, Trace
+
+        recorder = board.recorder
+        valid, data = recorder.unpack_links()
+        trace = Trace(np.array(recorder.rst_n, np.uint8), valid, data, np.array(recorder.marker, np.uint8),
+                      list(recorder.writes))
+        block = Block(bool(board.scenario.tag_build))
+        block.run(trace)
+        board.reference_block = block
+    return block
+
+
+def counters_at(board, cycle):
+    """Counters as the model gives them to a read whose first access cycle is `cycle`."""
+    block = reference_block(board)
+    resets = np.nonzero(np.asarray(block.in_reset[:cycle]))[0]
+    floor = int(resets[-1]) if len(resets) else -1
+    floor = max([floor] + [clear for clear in block.counter_clears if floor < clear < cycle])
+    totals = {}
+    for event_cycle, kind, detail in block.events:
+        if floor < event_cycle < cycle:
+            key = (kind, detail) if kind in LINK_COUNTER_BASES else kind
+            totals[key] = totals.get(key, 0) + (detail if kind == "mac" else 1)
+    values = {}
+    for offset, kind in ((0x040, "crossing"), (0x044, "empty"), (0x048, "orbit"), (0x04C, "mac")):
+        values[offset] = min(totals.get(kind, 0), COUNTER_LIMITS[offset])
+    for kind, base in LINK_COUNTER_BASES.items():
+        for link in range(18):
+            values[base + 4 * link] = min(totals.get((kind, link), 0), LINK_COUNTER_LIMIT)
+    return values
+
+
+def completed(op):
+    """Cycle in which a timed access completed, or None."""
+    return getattr(op, "done", None)
