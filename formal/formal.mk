@@ -4,17 +4,26 @@
 FORMAL_DIR     = formal
 FORMAL_BUILD  ?= $(BUILD)/formal
 FORMAL_TIMEOUT ?= 900
+FORMAL_PROOFS  ?= $(sort $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby))))
 
 # Every task of every proof file runs in turn. A task passes only when the
 # prover exits 0 and its status file reads PASS, so a timeout, an error or an
-# undecided result fails the target.
+# undecided result fails the target. A proof that assumes the lemmas of
+# other files never runs without them, as listed below (proof:lemma).
+FORMAL_LEMMAS = sort_merge:sort_network sort_merge:sort_merge_step sort_reference:sort_insert
+
 .PHONY: formal
 formal:
 	@command -v sby >/dev/null || { echo "formal: sby not found"; exit 1; }
+	@for pair in $(FORMAL_LEMMAS); do \
+	  proof=$${pair%%:*}; lemma=$${pair#*:}; \
+	  case " $(FORMAL_PROOFS) " in *" $$proof "*) \
+	    case " $(FORMAL_PROOFS) " in *" $$lemma "*) ;; \
+	      *) echo "formal: $$proof needs its lemma $$lemma"; exit 1 ;; esac ;; esac; \
+	done
 	@mkdir -p $(FORMAL_BUILD)
 	@fail=0; \
-	for file in $(FORMAL_DIR)/*.sby; do \
-	  name=$$(basename $$file .sby); \
+	for name in $(FORMAL_PROOFS); do \
 	  tasks=$$(cd $(FORMAL_DIR) && sby --dumptasks $$name.sby); \
 	  [ -n "$$tasks" ] || tasks=default; \
 	  for task in $$tasks; do \
