@@ -79,6 +79,7 @@ def expect_headers(table):
 COUNTER_LIMITS = {0x040: 0xFFFFFFFF, 0x044: 0xFFFFFFFF, 0x048: 0xFFFF, 0x04C: 0xFFFFFFFF}
 LINK_COUNTER_BASES = {"crc": 0x100, "align": 0x180, "incomplete": 0x200}
 LINK_COUNTER_LIMIT = 0xFFFF
+STICKY_OFFSETS = {"crc": 0x030, "align": 0x034, "incomplete": 0x038}
 
 
 def reference_block(board):
@@ -98,11 +99,11 @@ def reference_block(board):
 
 
 def counters_at(board, cycle):
-    """Counters as the model gives them to a read whose first access cycle is `cycle`."""
+    """Counters and sticky flags as the model gives them to a read whose first access cycle is `cycle`."""
     block = reference_block(board)
     resets = np.nonzero(np.asarray(block.in_reset[:cycle]))[0]
-    floor = int(resets[-1]) if len(resets) else -1
-    floor = max([floor] + [clear for clear in block.counter_clears if floor < clear < cycle])
+    resets_floor = int(resets[-1]) if len(resets) else -1
+    floor = max([resets_floor] + [clear for clear in block.counter_clears if resets_floor < clear < cycle])
     totals = {}
     for event_cycle, kind, detail in block.events:
         if floor < event_cycle < cycle:
@@ -114,6 +115,15 @@ def counters_at(board, cycle):
     for kind, base in LINK_COUNTER_BASES.items():
         for link in range(18):
             values[base + 4 * link] = min(totals.get((kind, link), 0), LINK_COUNTER_LIMIT)
+    for kind, offset in STICKY_OFFSETS.items():
+        bits = 0
+        for link in range(18):
+            bit = 1 << link
+            cleared = [c for c, k, m in block.sticky_clears if k == kind and m & bit and resets_floor < c < cycle]
+            since = max(cleared) if cleared else resets_floor + 1
+            if any(since <= c < cycle for c, k, m in block.sticky_sets if k == kind and m & bit):
+                bits |= bit
+        values[offset] = bits
     return values
 
 

@@ -5,8 +5,8 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, Timer
 
-from common import quiet, tag_build, with_shower
-from pjt_model import Block, Trace, cluster, network_score, patches
+from common import counters_at, quiet, tag_build, with_shower
+from pjt_model import cluster, network_score, patches
 from pjt_tb import Scenario, run_scenario
 from pjt_tb.scoreboard import header_fields, jet_fields
 from pjt_tb.stimulus import (ALIGN_COUNT, ALIGN_DELAY, ALIGN_STICKY, APPLY_HOLD, BIASES, BUILD, CONTROL,
@@ -153,50 +153,6 @@ async def run_registers(dut, run):
 
 
 # -----------------------------------------------------------------------------
-# Reference model at a given cycle
-# -----------------------------------------------------------------------------
-def model_block(board):
-    block = getattr(board, "register_model", None)
-    if block is None:
-        recorder = board.recorder
-        valid, data = recorder.unpack_links()
-        trace = Trace(np.array(recorder.rst_n, np.uint8), valid, data, np.array(recorder.marker, np.uint8),
-                      list(recorder.writes))
-        block = Block(bool(board.scenario.tag_build))
-        block.run(trace)
-        board.register_model = block
-    return block
-
-
-def model_counters(block, cycle):
-    """Counters and sticky flags as a read with its first access cycle in the given cycle returns them."""
-    resets = np.nonzero(np.asarray(block.in_reset[:cycle]))[0]
-    last_reset = int(resets[-1]) if len(resets) else -1
-    clears = [clear for clear in block.counter_clears if last_reset < clear < cycle]
-    floor = max([last_reset] + clears)
-    totals = {}
-    for event_cycle, kind, detail in block.events:
-        if floor < event_cycle < cycle:
-            key = (kind, detail) if kind in ("crc", "align", "incomplete") else kind
-            totals[key] = totals.get(key, 0) + (detail if kind == "mac" else 1)
-    values = {CROSSING_COUNT: totals.get("crossing", 0), EMPTY_COUNT: totals.get("empty", 0),
-              ORBIT_ERROR_COUNT: totals.get("orbit", 0), MAC_OP_COUNT: totals.get("mac", 0)}
-    for kind, base in (("crc", CRC_COUNT), ("align", ALIGN_COUNT), ("incomplete", INCOMPLETE_COUNT)):
-        for link in range(LINKS):
-            values[base + 4 * link] = totals.get((kind, link), 0)
-    for kind, offset in (("crc", CRC_STICKY), ("align", ALIGN_STICKY), ("incomplete", INCOMPLETE_STICKY)):
-        bits = 0
-        for link in range(LINKS):
-            bit = 1 << link
-            cleared = [c for c, k, m in block.sticky_clears if k == kind and m & bit and last_reset < c < cycle]
-            since = max(cleared) if cleared else last_reset + 1
-            if any(since <= c < cycle for c, k, m in block.sticky_sets if k == kind and m & bit):
-                bits |= bit
-        values[offset] = bits
-    return values
-
-
-# -----------------------------------------------------------------------------
 # Counters after COUNTER_CLEAR
 # -----------------------------------------------------------------------------
 class FaultPlan:
@@ -301,7 +257,6 @@ async def test_counter_clear(dut):
 
     def check(board):
         errors = []
-        block = model_block(board)
         resyncs = [cycle for cycle, addr, value, strobe in board.recorder.writes
                    if (addr & 0xFFC) == CONTROL and value & RESYNC and strobe & 1]
         crossings = run.expected_crossings(resyncs, board.recorder.cycles)
@@ -310,14 +265,14 @@ async def test_counter_clear(dut):
                           f"planned for the header cycle {clear_done} of crossing 9")
         if 9 not in plan.empty:
             errors.append("stimulus: crossing 9 is not empty")
-        before = model_counters(block, clear_done)
+        before = counters_at(board, clear_done)
         zero = [name_of(offset) for offset in counter_offsets if offset not in STICKIES.values()
                 and not before[offset] and (tag or offset != MAC_OP_COUNT)]
         if zero:
             errors.append(f"stimulus: model counters {zero} are zero before the clear")
         board.notes.append(f"clear in cycle {clear_done}, idle clear in cycle {getattr(idle_clear, 'done', None)}, "
                            f"relock at crossing {relock}")
-        end_model = model_counters(block, board.recorder.cycles)
+        end_model = counters_at(board, board.recorder.cycles)
         differ = [name_of(offset) for offset, value in end_model.items() if value != board.result.registers[offset]]
         if differ:
             errors.append(f"testbench: counter replay differs from the model at the end for {differ}")
@@ -330,7 +285,7 @@ async def test_counter_clear(dut):
                     continue
                 value, slverr = seen
                 cycle = op.done - 1
-                model = model_counters(block, cycle)[op.addr]
+                model = counters_at(board, cycle)[op.addr]
                 if slverr:
                     errors.append(f"{op.label}: PSLVERR on read")
                 if (op.addr != MAC_OP_COUNT or model_mac) and value != model:
