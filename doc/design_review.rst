@@ -124,7 +124,7 @@ covers each finding, or says that none exists yet.
        limit of 2.5.
      - risk
      - Synthesize the MAC array and the map as soon as they exist.
-     - ``make synth``: ratio 2.38 against the limit of 2.50
+     - ``make synth``: ratio 2.35 against the limit of 2.50
 
 2 Second Review of the Plan
 ===========================
@@ -170,3 +170,91 @@ A second reading of the plan produced the cases in the following table.
        hold window stays closed to weight writes (interface 4.4, 9.4).
      - ``test_top_review.test_resync_in_crossing_0`` and
        ``test_resync_before_crossing_0``
+
+3 Review of the Landed Block
+============================
+
+A review of the block as built, and the sign-off runs that followed it,
+produced the cases in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 26 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - The test plan had no cover points, so line and branch figures were
+       the only measure of what the tests reached, and ``make coverage``
+       failed on nothing.
+     - serious
+     - Cover properties and covergroups for every feature of the test plan
+       in the bound checkers. ``make coverage`` fails below 90 % of lines or
+       branches, on an unhit point and on an exclusion that no longer fits
+       its source.
+     - ``make coverage`` with the points of ``doc/test_plan.rst``, and the
+       new modules ``test_top_cover``, ``test_top_cover_tag``,
+       ``test_top_cover_timing`` and ``test_top_saturation``
+   * - 18
+     - Mutants m24 and m25 were recorded as proved, but each proof joined
+       its lemmas by a hand argument.
+     - serious
+     - m24 is proved by a miter of the whole tagger at full size. m25 is
+       killed by the tagger test's check that the score output holds its
+       value between valid pulses.
+     - ``make mutants`` (``formal/equiv/m24.sby`` and ``test_tag``)
+   * - 19
+     - The proof that the streaming merge equals a full sort held only at
+       2-bit ET and leaned on helper properties of this design.
+     - serious
+     - The proof is split into lemmas at full width: the ring network
+       ranks its candidates, one merge step keeps the top six of its two
+       sorted lists, the running list equals an insertion-built reference,
+       and that reference is the top six of every candidate so far.
+     - ``make formal`` (``formal/README.rst``)
+   * - 20
+     - Reads could pass the end of arrays in the register file, the RAM
+       wrapper and the tag schedule, giving X in simulation and any value in
+       a netlist.
+     - minor
+     - Every index is bounded by the array's size or guarded in the decode,
+       and the elaboration check fails on that warning.
+     - ``make elab``, ``test_top_registers`` and ``test-unit-tag``
+   * - 21
+     - The MAC busy figure came from the design's own count in the tagger's
+       unit testbench over eight crossings.
+     - minor
+     - A testbench probe counts enabled MACs every clock in the tag build's
+       2,000-crossing random run and checks 3,184 multiply-accumulates per
+       crossing from the model's layer sizes.
+     - ``test_top_random.test_random_clean`` (tag build)
+   * - 22
+     - The specification gave no cycle for the record of a link or orbit
+       error, a frame count, or the action of COUNTER_CLEAR, so "set wins"
+       and "clear wins" could not be checked at the pins.
+     - minor
+     - The cycles are given in interface 9.5, and the model follows them.
+     - ``test_top_cover.test_sticky_set_meets_clear``,
+       ``test_crc_sticky_meets_clear`` and
+       ``test_top_cover_timing.test_counter_clear_at_header``,
+       ``test_counter_clear_at_crc_record`` and
+       ``test_counter_clear_at_alignment_record``
+   * - 23
+     - With unmasked links idle from reset, storage that was never written
+       is read and its unknown values run through the clustering units until
+       the verdict empties the frame. The frames are correct, but the
+       arithmetic assertions of the bound checkers fail in four-state
+       simulation.
+     - minor
+     - None yet. The specification now says that such storage is read and
+       never reaches a frame (interface 10).
+     - None. Listed in the README's known issues.
+   * - 24
+     - ``pjt_tag.sv`` was in no routed layout, because the tagger has no
+       size parameter and its submodule layouts leave out its own logic.
+     - minor
+     - The tagger is also laid out whole.
+     - ``make pnr`` (layout ``pjt_tag``)

@@ -600,5 +600,8 @@ frame is emitted. Reset clears all control state, unlocks the timer, sends
 every receiver to hunting, clears every tag, good flag, counter and sticky
 flag, and loads the shadows and both banks with their reset values.
 Crossings in flight are lost, and a frame cut by reset is not completed. The
-region storage is not reset and is never used before it is written. The
-block has one clock domain, so a reset always resets the whole block.
+region storage is not reset. A slot that has not been written since reset is
+read like any other, but its link is bad for that crossing because its tag
+is invalid, so its contents never reach a frame: a masked link reads as
+zero, and an unmasked one empties the frame. The block has one clock domain,
+so a reset always resets the whole block.
