@@ -49,7 +49,12 @@ def register_reads(board, offset):
     return [(cycle, value) for cycle, addr, value, slverr in board.recorder.reads if (addr & 0xFFC) == offset]
 
 
-__all__ = ["np", "tag_build", "scenario", "quiet", "with_shower", "frame_of", "register_reads"]
+def final_register(board, offset):
+    reads = register_reads(board, offset)
+    return reads[-1][1] if reads else None
+
+
+__all__ = ["np", "tag_build", "scenario", "quiet", "with_shower", "frame_of", "register_reads", "final_register"]
 
 
 def header_of(board, n):

@@ -3,7 +3,7 @@
 # =============================================================================
 import cocotb
 
-from common import MapMaker, expect_headers, frame_of, header_of, quiet, register_reads, tag_build, with_shower
+from common import MapMaker, expect_headers, final_register, frame_of, header_of, quiet, tag_build, with_shower
 from pjt_tb import Scenario, run_scenario
 from pjt_tb.scoreboard import jet_fields
 from pjt_tb.stimulus import (ALIGN_STICKY, CONTROL, CRC_STICKY, CROSSING, DRAIN, INCOMPLETE_STICKY, LINK_MASK,
@@ -93,8 +93,7 @@ def expect_read(op, value, label):
 
 def expect_final(offset, value, name):
     def check(board):
-        reads = register_reads(board, offset)
-        seen = reads[-1][1] if reads else None
+        seen = final_register(board, offset)
         if seen != value:
             return [f"{name} at the end read {seen}, expected {value}"]
         return []

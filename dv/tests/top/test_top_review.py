@@ -4,7 +4,7 @@
 import cocotb
 import numpy as np
 
-from common import expect_headers, frame_of, header_of, quiet, register_reads, tag_build, with_shower
+from common import expect_headers, final_register, frame_of, header_of, quiet, tag_build, with_shower
 from pjt_model import cluster, crc_words, network_score, patches
 from pjt_tb import Scenario, run_scenario
 from pjt_tb.scoreboard import header_fields, jet_fields
@@ -201,11 +201,6 @@ def write_for(run, op, window_start):
     if run.tag_build:
         return lambda board: held_until_window_closes(board, op, window_start)
     return lambda board: one_wait_state(board, op)
-
-
-def final_register(board, offset):
-    reads = register_reads(board, offset)
-    return reads[-1][1] if reads else None
 
 
 def expect_registers(table):
