@@ -35,11 +35,11 @@ SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
 # ------------------------------------------------------------------------------
 ELAB_EXE ?= gatesyn
 
-# $(call run_elab,FILELIST,PARAMS,BUILD)
+# $(call run_elab,FILELIST,PARAMS,BUILD[,TOP])
 define run_elab
 	@mkdir -p $(3)
 	@command -v $(ELAB_EXE) >/dev/null || { echo "elaboration tool $(ELAB_EXE) not found"; exit 1; }
-	$(ELAB_EXE) lint --top pjt_top --rules chip --no-latches $(foreach p,$(2),-G $(p)) -f $(1) \
+	$(ELAB_EXE) lint --top $(or $(strip $(4)),pjt_top) --rules chip --no-latches $(foreach p,$(2),-G $(p)) -f $(1) \
 	  > $(3)/elab.log 2>&1 || { cat $(3)/elab.log; exit 1; }
 	@grep -n 'SV-276' $(3)/elab.log; test $$? -eq 1 || { echo "$(3)/elab.log: read past the end of an array (SV-276)"; exit 1; }
 	@tail -5 $(3)/elab.log

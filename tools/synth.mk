@@ -14,15 +14,20 @@ SYNTH_THREADS ?= $(shell nproc)
 
 # $(call run_synth,TAG_BUILD,FILELIST,UNITS,BUILD)
 define run_synth
-	@mkdir -p $(4)
+	$(call run_synth_top,pjt_top,TAG_BUILD=$(1),$(2),$(3),$(4))
+endef
+
+# $(call run_synth_top,TOP,PARAMS,FILELIST,UNITS,BUILD)
+define run_synth_top
+	@mkdir -p $(5)
 	@command -v $(SYNTH_EXE) >/dev/null || { echo "synthesis tool $(SYNTH_EXE) not found"; exit 1; }
-	$(SYNTH_EXE) --top pjt_top -G TAG_BUILD=$(1) -f $(2) \
+	$(SYNTH_EXE) --top $(1) $(foreach p,$(2),-G $(p)) -f $(3) \
 	  $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
 	  $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') \
-	  $(foreach unit,$(3),--keep $(unit)) \
+	  $(foreach unit,$(4),--keep $(unit)) \
 	  --sdc syn/pjt_top.sdc --same-polarity --threads $(SYNTH_THREADS) \
-	  -o $(4)/netlist.v --stat $(4)/area.txt > $(4)/synth.log 2>&1 \
-	  || { tail -30 $(4)/synth.log; exit 1; }
+	  -o $(5)/netlist.v --stat $(5)/area.txt > $(5)/synth.log 2>&1 \
+	  || { tail -30 $(5)/synth.log; exit 1; }
 endef
 
 SYNTH_REPORT = $(VENV_BIN)/python tools/synth_report.py
