@@ -13,6 +13,7 @@ CHECK_F    = rtl/checkers.f
 CHECK_TAG_F = rtl/checkers_tag.f
 
 include tools/sim.mk
+include bdt.mk
 
 .PHONY: all lint test elab synth pnr venv sim clean
 all: lint test elab
@@ -40,6 +41,7 @@ lint:
 	  echo "lint $$name: slang"; \
 	  slang --quiet --top pjt_top -G TAG_BUILD=$$tag -f $$files || exit 1; \
 	done
+	@$(MAKE) --no-print-directory lint-bdt
 
 # ------------------------------------------------------------------------------
 # Elaboration checks of each shipped build
@@ -47,6 +49,7 @@ lint:
 elab:
 	$(call run_elab,$(CLUSTER_F),TAG_BUILD=0,$(BUILD)/elab/cluster)
 	$(call run_elab,$(TAG_F),TAG_BUILD=1,$(BUILD)/elab/tag)
+	@$(MAKE) --no-print-directory elab-bdt
 
 # ------------------------------------------------------------------------------
 # One cocotb module (for development)

@@ -5,12 +5,13 @@ module pjt_link_timer
   import pjt_pkg::*;
 #(
     parameter int unsigned NUM_RINGS     = RINGS,
+    parameter int unsigned ALIGN_DELAY_W = DELAY_W,
     parameter int unsigned BUFFER_ADDR_W = $clog2(BUFFER_SLOTS * NUM_RINGS)
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic                              orbit_marker,
-    input  logic          [      DELAY_W-1:0] regs_link_align_delay,
+    input  logic          [ALIGN_DELAY_W-1:0] regs_link_align_delay,
     input  logic                              regs_link_resync,
     input  logic                              regs_link_apply_block,
     output logic                              timer_rx_read_enable,
@@ -60,8 +61,8 @@ module pjt_link_timer
   logic               run_q;
   logic               lock_pending_q;
   logic               accept_pending_q;
-  logic [DELAY_W-1:0] pending_count_q;
-  logic [DELAY_W-1:0] delay_q;
+  logic [ALIGN_DELAY_W-1:0] pending_count_q;
+  logic [ALIGN_DELAY_W-1:0] delay_q;
   logic [ RING_W-1:0] ahead_ring_q;
   logic [   BC_W-1:0] ahead_bc_q;
 

@@ -1,0 +1,19 @@
+// common
+rtl/pjt_pkg.sv
+rtl/pjt_bdt_pkg.sv
+rtl/pjt_reset_sync.sv
+rtl/pjt_ram.sv
+rtl/pjt_link_timer.sv
+// input
+rtl/pjt_bdt_input.sv
+// merge feature
+rtl/pjt_bdt_merge.sv
+rtl/pjt_bdt_feature.sv
+// engine score
+rtl/pjt_bdt_engine.sv
+rtl/pjt_bdt_score.sv
+// regs out
+rtl/pjt_bdt_regs.sv
+rtl/pjt_bdt_out.sv
+// top
+rtl/pjt_bdt_top.sv

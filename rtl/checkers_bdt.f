@@ -1,0 +1,4 @@
+// input
+// merge feature
+// engine score
+// regs out
