@@ -8,13 +8,14 @@ module pjt_link_timer_checker
   import pjt_pkg::*;
 #(
     parameter int unsigned NUM_RINGS     = RINGS,
+    parameter int unsigned ALIGN_DELAY_W = DELAY_W,
     parameter int unsigned BUFFER_ADDR_W = $clog2(BUFFER_SLOTS * NUM_RINGS)
 ) (
     input logic                     clk,
     input logic                     rst_n,
     input logic                     regs_link_resync,
     input logic                     regs_link_apply_block,
-    input logic [      DELAY_W-1:0] regs_link_align_delay,
+    input logic [ALIGN_DELAY_W-1:0] regs_link_align_delay,
     input logic                     orbit_marker,
     input logic                     marker_q,
     input logic                     marker_error,
@@ -25,8 +26,8 @@ module pjt_link_timer_checker
     input logic                     marker_accept,
     input logic                     lock_pending_q,
     input logic                     accept_pending_q,
-    input logic [      DELAY_W-1:0] pending_count_q,
-    input logic [      DELAY_W-1:0] delay_q,
+    input logic [ALIGN_DELAY_W-1:0] pending_count_q,
+    input logic [ALIGN_DELAY_W-1:0] delay_q,
     input logic                     run_q,
     input logic                     continue_q,
     input logic [       RING_W-1:0] ring_q,
@@ -205,6 +206,7 @@ endmodule
 
 bind pjt_link_timer pjt_link_timer_checker #(
     .NUM_RINGS    (NUM_RINGS),
+    .ALIGN_DELAY_W(ALIGN_DELAY_W),
     .BUFFER_ADDR_W(BUFFER_ADDR_W)
 ) u_checker (
     .clk                  (clk),
