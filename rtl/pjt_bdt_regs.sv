@@ -1,0 +1,681 @@
+// =============================================================================
+// pjt_bdt_regs.sv : classifier APB4 register file and tree table port
+// =============================================================================
+module pjt_bdt_regs
+  import pjt_pkg::DATA_W;
+  import pjt_pkg::timer_status_t;
+  import pjt_bdt_pkg::*;
+#(
+    parameter int unsigned NUM_INPUTS  = 4,
+    parameter int unsigned NUM_ENGINES = 4
+) (
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          apb_psel,
+    input  logic                                          apb_penable,
+    input  logic                                          apb_pwrite,
+    input  logic          [   BDT_ADDR_W-1:0]             apb_paddr,
+    input  logic          [       DATA_W-1:0]             apb_pwdata,
+    input  logic          [     DATA_W/8-1:0]             apb_pstrb,
+    input  logic          [              2:0]             apb_pprot,
+    output logic          [       DATA_W-1:0]             apb_prdata,
+    output logic                                          apb_pready,
+    output logic                                          apb_pslverr,
+    input  timer_status_t                                 input_regs_status,
+    input  logic                                          input_regs_apply,
+    input  logic                                          input_regs_apply_epoch,
+    input  logic                                          input_regs_orbit_error,
+    input  logic          [   NUM_INPUTS-1:0]             input_regs_framing_error,
+    input  logic          [   NUM_INPUTS-1:0]             input_regs_align_error,
+    input  logic          [   NUM_INPUTS-1:0]             input_regs_upstream_empty,
+    input  logic                                          out_regs_valid,
+    input  logic                                          out_regs_empty,
+    input  logic          [    DECISIONS-1:0]             out_regs_decision,
+    input  logic          [  NUM_ENGINES-1:0][NODE_W-1:0] engine_regs_table_rdata,
+    output logic          [ALIGN_DELAY_W-1:0]             regs_input_align_delay,
+    output logic                                          regs_input_resync,
+    output logic                                          regs_input_apply_block,
+    output bdt_bank_t     [              1:0]             regs_bank,
+    output logic          [ TREE_COUNT_W-1:0]             regs_engine_tree_count,
+    output table_req_t                                    regs_engine_table_req
+);
+
+  // ---------------------------------------------------------------------------
+  // Address map
+  // ---------------------------------------------------------------------------
+  localparam int unsigned ERROR_COUNT_W = 16;
+  localparam int unsigned EVENT_COUNT_W = 32;
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned STROBE_W = DATA_W / BYTE_W;
+  localparam int unsigned WORD_LSB = $clog2(STROBE_W);
+  localparam int unsigned WORD_W = BDT_ADDR_W - WORD_LSB;
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned TREES = ROWS * NUM_ENGINES;
+
+  // Arrays sit on aligned blocks of words, so the index is the low word bits.
+  localparam int unsigned INPUT_BLOCK_LOG2 = $clog2(INPUTS_MAX);
+  localparam int unsigned DECISION_BLOCK_LOG2 = $clog2(DECISIONS);
+  localparam int unsigned INPUT_BLOCK_W = WORD_W - INPUT_BLOCK_LOG2;
+  localparam int unsigned DECISION_BLOCK_W = WORD_W - DECISION_BLOCK_LOG2;
+  localparam int unsigned ENGINE_ENTRIES = 2 ** ENGINE_W;
+
+  // Tree table: region, engine, row and word fields of the byte address
+  localparam int unsigned TREE_WORD_W = TREE_BYTES_LOG2 - WORD_LSB;
+  localparam int unsigned ENGINE_LSB = ENGINE_BYTES_LOG2;
+  localparam int unsigned REGION_LSB = ENGINE_BYTES_LOG2 + ENGINE_W;
+  localparam int unsigned REGION_W = BDT_ADDR_W - REGION_LSB;
+  localparam logic [TREE_WORD_W-1:0] TREE_WORD_UNMAPPED = TREE_WORD_W'(NODES);
+  localparam logic [REGION_W-1:0] TREE_REGION = BDT_ADDR_TREE[BDT_ADDR_W-1:REGION_LSB];
+
+  localparam logic [WORD_W-1:0] WORD_ID = BDT_ADDR_ID[BDT_ADDR_W-1:WORD_LSB];
+  localparam logic [WORD_W-1:0] WORD_VERSION = BDT_ADDR_VERSION[BDT_ADDR_W-1:WORD_LSB];
+  localparam logic [WORD_W-1:0] WORD_SIZE = BDT_ADDR_SIZE[BDT_ADDR_W-1:WORD_LSB];
+  localparam logic [WORD_W-1:0] WORD_CONTROL = BDT_ADDR_CONTROL[BDT_ADDR_W-1:WORD_LSB];
+  localparam logic [WORD_W-1:0] WORD_ALIGN_DELAY = BDT_ADDR_ALIGN_DELAY[BDT_ADDR_W-1:WORD_LSB];
+  localparam logic [WORD_W-1:0] WORD_STATUS = BDT_ADDR_STATUS[BDT_ADDR_W-1:WORD_LSB];
+  localparam logic [WORD_W-1:0] WORD_TREE_COUNT = BDT_ADDR_TREE_COUNT[BDT_ADDR_W-1:WORD_LSB];
+  localparam logic [WORD_W-1:0] WORD_INPUT_MASK = BDT_ADDR_INPUT_MASK[BDT_ADDR_W-1:WORD_LSB];
+  localparam logic [WORD_W-1:0] WORD_HT_THRESHOLD = BDT_ADDR_HT_THRESHOLD[BDT_ADDR_W-1:WORD_LSB];
+  localparam logic [WORD_W-1:0] WORD_MASS_SHIFT = BDT_ADDR_MASS_SHIFT[BDT_ADDR_W-1:WORD_LSB];
+  localparam logic [WORD_W-1:0] WORD_ENABLE = BDT_ADDR_ENABLE[BDT_ADDR_W-1:WORD_LSB];
+  localparam logic [WORD_W-1:0] WORD_BIAS = BDT_ADDR_BIAS[BDT_ADDR_W-1:WORD_LSB];
+  localparam logic [WORD_W-1:0] WORD_FRAMING_STICKY =
+      BDT_ADDR_FRAMING_STICKY[BDT_ADDR_W-1:WORD_LSB];
+  localparam logic [WORD_W-1:0] WORD_ALIGN_STICKY = BDT_ADDR_ALIGN_STICKY[BDT_ADDR_W-1:WORD_LSB];
+  localparam logic [WORD_W-1:0] WORD_UPSTREAM_STICKY =
+      BDT_ADDR_UPSTREAM_STICKY[BDT_ADDR_W-1:WORD_LSB];
+  localparam logic [WORD_W-1:0] WORD_CROSSING_COUNT =
+      BDT_ADDR_CROSSING_COUNT[BDT_ADDR_W-1:WORD_LSB];
+  localparam logic [WORD_W-1:0] WORD_EMPTY_COUNT = BDT_ADDR_EMPTY_COUNT[BDT_ADDR_W-1:WORD_LSB];
+  localparam logic [WORD_W-1:0] WORD_ORBIT_ERROR_COUNT =
+      BDT_ADDR_ORBIT_ERROR_COUNT[BDT_ADDR_W-1:WORD_LSB];
+
+  localparam logic [DECISION_BLOCK_W-1:0] BLOCK_THRESHOLD =
+      BDT_ADDR_THRESHOLD[BDT_ADDR_W-1:WORD_LSB+DECISION_BLOCK_LOG2];
+  localparam logic [DECISION_BLOCK_W-1:0] BLOCK_DECISION_COUNT =
+      BDT_ADDR_DECISION_COUNT[BDT_ADDR_W-1:WORD_LSB+DECISION_BLOCK_LOG2];
+  localparam logic [INPUT_BLOCK_W-1:0] BLOCK_ETA_OFFSET =
+      BDT_ADDR_ETA_OFFSET[BDT_ADDR_W-1:WORD_LSB+INPUT_BLOCK_LOG2];
+  localparam logic [INPUT_BLOCK_W-1:0] BLOCK_FRAMING_COUNT =
+      BDT_ADDR_FRAMING_COUNT[BDT_ADDR_W-1:WORD_LSB+INPUT_BLOCK_LOG2];
+  localparam logic [INPUT_BLOCK_W-1:0] BLOCK_ALIGN_COUNT =
+      BDT_ADDR_ALIGN_COUNT[BDT_ADDR_W-1:WORD_LSB+INPUT_BLOCK_LOG2];
+  localparam logic [INPUT_BLOCK_W-1:0] BLOCK_UPSTREAM_COUNT =
+      BDT_ADDR_UPSTREAM_COUNT[BDT_ADDR_W-1:WORD_LSB+INPUT_BLOCK_LOG2];
+
+  // ---------------------------------------------------------------------------
+  // Register layouts
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [7:0] reserved_high;
+    logic [7:0] trees;
+    logic [3:0] reserved_engines;
+    logic [3:0] engines;
+    logic [3:0] reserved_inputs;
+    logic [3:0] inputs;
+  } size_reg_t;
+
+  typedef struct packed {
+    logic [DATA_W-4:0] reserved;
+    logic              apply_hold;
+    logic              counter_clear;
+    logic              resync;
+  } control_reg_t;
+
+  typedef struct packed {
+    logic [DATA_W-7:0] reserved;
+    logic              epoch;
+    logic              enable;
+    logic              table_idle;
+    logic              marker_pending;
+    logic              draining;
+    logic              locked;
+  } status_reg_t;
+
+  typedef struct packed {
+    logic id;
+    logic version;
+    logic size;
+    logic control;
+    logic align_delay;
+    logic status;
+    logic tree_count;
+    logic input_mask;
+    logic ht_threshold;
+    logic mass_shift;
+    logic enable;
+    logic bias;
+    logic threshold;
+    logic eta_offset;
+    logic framing_sticky;
+    logic align_sticky;
+    logic upstream_sticky;
+    logic crossing_count;
+    logic empty_count;
+    logic orbit_error_count;
+    logic decision_count;
+    logic framing_count;
+    logic align_count;
+    logic upstream_count;
+    logic tree;
+  } decode_t;
+
+  typedef struct packed {
+    logic control;
+    logic align_delay;
+    logic tree_count;
+    logic input_mask;
+    logic ht_threshold;
+    logic mass_shift;
+    logic enable;
+    logic bias;
+    logic threshold;
+    logic eta_offset;
+    logic framing_sticky;
+    logic align_sticky;
+    logic upstream_sticky;
+    logic tree;
+  } write_decode_t;
+
+  // Table entry of a tree word: level table and node, or leaf table and leaf
+  typedef struct packed {
+    logic [TABLE_SEL_W-1:0] table_sel;
+    logic [PATH_W-1:0]      index;
+  } tree_slot_t;
+
+  // ---------------------------------------------------------------------------
+  // Address decode
+  // ---------------------------------------------------------------------------
+  logic       [             WORD_W-1:0] bus_word;
+  logic       [   INPUT_BLOCK_LOG2-1:0] bus_input;
+  logic       [DECISION_BLOCK_LOG2-1:0] bus_decision;
+  logic       [           ENGINE_W-1:0] bus_engine;
+  logic       [              ROW_W-1:0] bus_row;
+  logic       [        TREE_WORD_W-1:0] bus_tree_word;
+  tree_slot_t                           bus_slot;
+  decode_t                              bus_decode;
+  logic                                 bus_input_mapped;
+  logic                                 bus_read_only;
+  logic                                 bus_refused;
+  logic                                 bus_error;
+  logic                                 bus_table_read;
+
+  assign bus_word         = apb_paddr[BDT_ADDR_W-1:WORD_LSB];
+  assign bus_input        = bus_word[INPUT_BLOCK_LOG2-1:0];
+  assign bus_decision     = bus_word[DECISION_BLOCK_LOG2-1:0];
+  assign bus_engine       = apb_paddr[ENGINE_LSB+:ENGINE_W];
+  assign bus_row          = apb_paddr[TREE_BYTES_LOG2+:ROW_W];
+  assign bus_tree_word    = apb_paddr[WORD_LSB+:TREE_WORD_W];
+  assign bus_slot         = tree_slot(bus_tree_word);
+
+  assign bus_input_mapped = 32'(bus_input) < NUM_INPUTS;
+
+  always_comb begin
+    bus_decode = '0;
+    bus_decode.id = bus_word == WORD_ID;
+    bus_decode.version = bus_word == WORD_VERSION;
+    bus_decode.size = bus_word == WORD_SIZE;
+    bus_decode.control = bus_word == WORD_CONTROL;
+    bus_decode.align_delay = bus_word == WORD_ALIGN_DELAY;
+    bus_decode.status = bus_word == WORD_STATUS;
+    bus_decode.tree_count = bus_word == WORD_TREE_COUNT;
+    bus_decode.input_mask = bus_word == WORD_INPUT_MASK;
+    bus_decode.ht_threshold = bus_word == WORD_HT_THRESHOLD;
+    bus_decode.mass_shift = bus_word == WORD_MASS_SHIFT;
+    bus_decode.enable = bus_word == WORD_ENABLE;
+    bus_decode.bias = bus_word == WORD_BIAS;
+    bus_decode.framing_sticky = bus_word == WORD_FRAMING_STICKY;
+    bus_decode.align_sticky = bus_word == WORD_ALIGN_STICKY;
+    bus_decode.upstream_sticky = bus_word == WORD_UPSTREAM_STICKY;
+    bus_decode.crossing_count = bus_word == WORD_CROSSING_COUNT;
+    bus_decode.empty_count = bus_word == WORD_EMPTY_COUNT;
+    bus_decode.orbit_error_count = bus_word == WORD_ORBIT_ERROR_COUNT;
+    bus_decode.threshold = bus_word[WORD_W-1:DECISION_BLOCK_LOG2] == BLOCK_THRESHOLD;
+    bus_decode.decision_count = bus_word[WORD_W-1:DECISION_BLOCK_LOG2] == BLOCK_DECISION_COUNT;
+    bus_decode.eta_offset =
+        (bus_word[WORD_W-1:INPUT_BLOCK_LOG2] == BLOCK_ETA_OFFSET) && bus_input_mapped;
+    bus_decode.framing_count =
+        (bus_word[WORD_W-1:INPUT_BLOCK_LOG2] == BLOCK_FRAMING_COUNT) && bus_input_mapped;
+    bus_decode.align_count =
+        (bus_word[WORD_W-1:INPUT_BLOCK_LOG2] == BLOCK_ALIGN_COUNT) && bus_input_mapped;
+    bus_decode.upstream_count =
+        (bus_word[WORD_W-1:INPUT_BLOCK_LOG2] == BLOCK_UPSTREAM_COUNT) && bus_input_mapped;
+    bus_decode.tree = (apb_paddr[BDT_ADDR_W-1:REGION_LSB] == TREE_REGION) &&
+        (32'(bus_engine) < NUM_ENGINES) && (32'(bus_row) < ROWS) &&
+        (bus_tree_word != TREE_WORD_UNMAPPED);
+  end
+
+  assign bus_read_only = bus_decode.id | bus_decode.version | bus_decode.size |
+      bus_decode.status | bus_decode.crossing_count | bus_decode.empty_count |
+      bus_decode.orbit_error_count | bus_decode.decision_count | bus_decode.framing_count |
+      bus_decode.align_count | bus_decode.upstream_count;
+
+  assign bus_error = ~(|bus_decode) | (apb_pwrite & bus_read_only) | bus_refused;
+  assign bus_table_read = bus_decode.tree & ~apb_pwrite;
+
+  // ---------------------------------------------------------------------------
+  // Byte lanes
+  // ---------------------------------------------------------------------------
+  logic [DATA_W-1:0] write_mask;
+  logic [DATA_W-1:0] write_keep;
+  logic [DATA_W-1:0] write_bits;
+
+  always_comb begin
+    for (int lane = 0; lane < STROBE_W; lane++) begin
+      write_mask[lane*BYTE_W+:BYTE_W] = {BYTE_W{apb_pstrb[lane]}};
+    end
+  end
+
+  assign write_keep = ~write_mask;
+  assign write_bits = apb_pwdata & write_mask;
+
+  // ---------------------------------------------------------------------------
+  // Table rule and refused accesses
+  // ---------------------------------------------------------------------------
+  // Idle comes from the registered shadow and banks, so an apply in the first
+  // access cycle only takes effect after the decision. Range checks take the
+  // field after the byte strobes, and bits above the field are ignored.
+  bdt_bank_t                    shadow;
+  bdt_bank_t [       BANKS-1:0] bank_q;
+  logic      [TREE_COUNT_W-1:0] tree_count_q;
+  logic                         table_idle;
+  logic      [TREE_COUNT_W-1:0] tree_count_next;
+  logic      [       ETA_W-1:0] eta_offset_next;
+  logic                         tree_count_refused;
+  logic                         eta_offset_refused;
+
+  assign table_idle = ~shadow.enable & ~bank_q[0].enable & ~bank_q[1].enable;
+
+  assign tree_count_next = (tree_count_q & write_keep[TREE_COUNT_W-1:0]) |
+      write_bits[TREE_COUNT_W-1:0];
+  assign eta_offset_next = (shadow.eta_offset[bus_input] & write_keep[ETA_W-1:0]) |
+      write_bits[ETA_W-1:0];
+
+  assign tree_count_refused = bus_decode.tree_count & apb_pwrite &
+      (~table_idle | (32'(tree_count_next) > TREES));
+  assign eta_offset_refused = bus_decode.eta_offset & apb_pwrite &
+      (32'(eta_offset_next) > ETA_OFFSET_MAX);
+  assign bus_refused = (bus_decode.tree & ~table_idle) | tree_count_refused | eta_offset_refused;
+
+  // ---------------------------------------------------------------------------
+  // Access control
+  // ---------------------------------------------------------------------------
+  // An access is taken in its first cycle and completes in the next. A mapped
+  // tree table read waits one more cycle for the engine read data, refused or
+  // not, so its timing depends on the address only.
+  logic                                 apb_access;
+  logic                                 access_start;
+  logic                                 access_ready_q;
+  logic                                 access_error_q;
+  logic                                 access_write_q;
+  write_decode_t                        access_decode_q;
+  logic          [INPUT_BLOCK_LOG2-1:0] access_index_q;
+  logic                                 table_wait_q;
+  logic                                 table_refused_q;
+  logic                                 table_read_issue;
+  logic                                 table_read_q;
+  logic          [        ENGINE_W-1:0] table_engine_q;
+  logic          [           ROW_W-1:0] table_row_q;
+  tree_slot_t                           table_slot_q;
+  logic          [          DATA_W-1:0] read_value;
+  logic          [          DATA_W-1:0] table_read_value;
+  logic          [          DATA_W-1:0] read_data_q;
+  logic                                 write_commit;
+
+  assign apb_access       = apb_psel & apb_penable;
+  assign access_start     = apb_access & ~apb_pready & ~table_wait_q;
+  assign table_read_issue = access_start & bus_table_read & table_idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      access_ready_q <= 1'b0;
+      access_error_q <= 1'b0;
+      table_wait_q   <= 1'b0;
+      table_read_q   <= 1'b0;
+    end else begin
+      access_ready_q <= (access_start & ~bus_table_read) | table_wait_q;
+      access_error_q <= (access_start & ~bus_table_read & bus_error) |
+          (table_wait_q & table_refused_q);
+      table_wait_q <= access_start & bus_table_read;
+      table_read_q <= table_read_issue;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      access_write_q  <= 1'b0;
+      access_decode_q <= '0;
+      access_index_q  <= '0;
+      table_refused_q <= 1'b0;
+      table_engine_q  <= '0;
+      table_row_q     <= '0;
+      table_slot_q    <= '0;
+    end else if (access_start) begin
+      access_write_q                  <= apb_pwrite & ~bus_error;
+      access_decode_q.control         <= bus_decode.control;
+      access_decode_q.align_delay     <= bus_decode.align_delay;
+      access_decode_q.tree_count      <= bus_decode.tree_count;
+      access_decode_q.input_mask      <= bus_decode.input_mask;
+      access_decode_q.ht_threshold    <= bus_decode.ht_threshold;
+      access_decode_q.mass_shift      <= bus_decode.mass_shift;
+      access_decode_q.enable          <= bus_decode.enable;
+      access_decode_q.bias            <= bus_decode.bias;
+      access_decode_q.threshold       <= bus_decode.threshold;
+      access_decode_q.eta_offset      <= bus_decode.eta_offset;
+      access_decode_q.framing_sticky  <= bus_decode.framing_sticky;
+      access_decode_q.align_sticky    <= bus_decode.align_sticky;
+      access_decode_q.upstream_sticky <= bus_decode.upstream_sticky;
+      access_decode_q.tree            <= bus_decode.tree;
+      access_index_q                  <= bus_input;
+      table_refused_q                 <= bus_error;
+      table_engine_q                  <= bus_engine;
+      table_row_q                     <= bus_row;
+      table_slot_q                    <= bus_slot;
+    end
+  end
+
+  // The read value is registered in the first access cycle, so the mux has a
+  // whole cycle from the address pins. Table data lands one cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_data_q <= '0;
+    end else if (access_start & ~apb_pwrite) begin
+      read_data_q <= read_value;
+    end else if (table_wait_q) begin
+      read_data_q <= table_read_value;
+    end
+  end
+
+  assign apb_pready   = access_ready_q;
+  assign apb_pslverr  = access_error_q;
+  assign apb_prdata   = read_data_q;
+
+  assign write_commit = apb_pready & access_write_q;
+
+  // ---------------------------------------------------------------------------
+  // Tree table port
+  // ---------------------------------------------------------------------------
+  logic                                  table_write;
+  logic [ENGINE_ENTRIES-1:0][NODE_W-1:0] table_rdata;
+  logic [        NODE_W-1:0]             table_write_data;
+  logic [        NODE_W-1:0]             table_read_data;
+
+  assign table_write      = write_commit & access_decode_q.tree;
+
+  assign table_write_data = field_mask(table_slot_q.table_sel) & apb_pwdata[NODE_W-1:0];
+
+  // Padded to a power of two so that the registered engine never leaves the
+  // array. Only mapped engines are ever read.
+  assign table_rdata      = (ENGINE_ENTRIES * NODE_W)'(engine_regs_table_rdata);
+  assign table_read_data  = field_mask(table_slot_q.table_sel) & table_rdata[table_engine_q];
+  assign table_read_value = table_read_q ? DATA_W'(table_read_data) : '0;
+
+  // A read is issued from the pins in its first access cycle, a write from
+  // the access registers in the cycle it completes. They never meet.
+  always_comb begin
+    regs_engine_table_req       = '0;
+    regs_engine_table_req.write = table_write;
+    regs_engine_table_req.read  = table_read_issue;
+    if (table_write) begin
+      regs_engine_table_req.engine    = table_engine_q;
+      regs_engine_table_req.table_sel = table_slot_q.table_sel;
+      regs_engine_table_req.row       = table_row_q;
+      regs_engine_table_req.index     = table_slot_q.index;
+      regs_engine_table_req.data      = table_write_data;
+    end else begin
+      regs_engine_table_req.engine    = bus_engine;
+      regs_engine_table_req.table_sel = bus_slot.table_sel;
+      regs_engine_table_req.row       = bus_row;
+      regs_engine_table_req.index     = bus_slot.index;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Control, alignment delay and tree count
+  // ---------------------------------------------------------------------------
+  control_reg_t                     control_write;
+  logic                             control_lane;
+  logic                             resync_q;
+  logic                             counter_clear_q;
+  logic                             apply_hold_q;
+  logic         [ALIGN_DELAY_W-1:0] align_delay_q;
+  logic                             align_delay_write;
+  logic                             tree_count_write;
+
+  assign control_write     = control_reg_t'(apb_pwdata);
+  assign control_lane      = write_commit & access_decode_q.control & apb_pstrb[0];
+  assign align_delay_write = write_commit & access_decode_q.align_delay;
+  assign tree_count_write  = write_commit & access_decode_q.tree_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resync_q        <= 1'b0;
+      counter_clear_q <= 1'b0;
+    end else begin
+      resync_q        <= control_lane & control_write.resync;
+      counter_clear_q <= control_lane & control_write.counter_clear;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_hold_q <= 1'b0;
+    end else if (control_lane) begin
+      apply_hold_q <= control_write.apply_hold;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      align_delay_q <= '0;
+    end else if (align_delay_write) begin
+      align_delay_q <= (align_delay_q & write_keep[ALIGN_DELAY_W-1:0]) |
+          write_bits[ALIGN_DELAY_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_count_q <= '0;
+    end else if (tree_count_write) begin
+      tree_count_q <= tree_count_next;
+    end
+  end
+
+  assign regs_input_resync      = resync_q;
+  assign regs_input_apply_block = apply_hold_q;
+  assign regs_input_align_delay = align_delay_q;
+  assign regs_engine_tree_count = tree_count_q;
+
+  // ---------------------------------------------------------------------------
+  // Shadow registers and epoch banks
+  // ---------------------------------------------------------------------------
+  pjt_bdt_regs_shadow #(
+      .NUM_INPUTS(NUM_INPUTS)
+  ) u_shadow (
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .regs_shadow_input_mask_write  (write_commit & access_decode_q.input_mask),
+      .regs_shadow_ht_threshold_write(write_commit & access_decode_q.ht_threshold),
+      .regs_shadow_mass_shift_write  (write_commit & access_decode_q.mass_shift),
+      .regs_shadow_enable_write      (write_commit & access_decode_q.enable),
+      .regs_shadow_bias_write        (write_commit & access_decode_q.bias),
+      .regs_shadow_threshold_write   (write_commit & access_decode_q.threshold),
+      .regs_shadow_eta_offset_write  (write_commit & access_decode_q.eta_offset),
+      .regs_shadow_index             (access_index_q),
+      .regs_shadow_keep              (write_keep),
+      .regs_shadow_bits              (write_bits),
+      .input_regs_apply              (input_regs_apply),
+      .input_regs_apply_epoch        (input_regs_apply_epoch),
+      .shadow_regs_shadow            (shadow),
+      .shadow_regs_bank              (bank_q)
+  );
+
+  assign regs_bank = bank_q;
+
+  // ---------------------------------------------------------------------------
+  // Counters and sticky flags
+  // ---------------------------------------------------------------------------
+  logic [   NUM_INPUTS-1:0]                    sticky_write_ones;
+  logic [   NUM_INPUTS-1:0]                    framing_sticky_clear;
+  logic [   NUM_INPUTS-1:0]                    align_sticky_clear;
+  logic [   NUM_INPUTS-1:0]                    upstream_sticky_clear;
+  logic [   NUM_INPUTS-1:0][ERROR_COUNT_W-1:0] framing_count;
+  logic [   NUM_INPUTS-1:0][ERROR_COUNT_W-1:0] align_count;
+  logic [   NUM_INPUTS-1:0][ERROR_COUNT_W-1:0] upstream_count;
+  logic [   NUM_INPUTS-1:0]                    framing_sticky;
+  logic [   NUM_INPUTS-1:0]                    align_sticky;
+  logic [   NUM_INPUTS-1:0]                    upstream_sticky;
+  logic [EVENT_COUNT_W-1:0]                    crossing_count;
+  logic [EVENT_COUNT_W-1:0]                    empty_count;
+  logic [ERROR_COUNT_W-1:0]                    orbit_error_count;
+  logic [    DECISIONS-1:0][EVENT_COUNT_W-1:0] decision_count;
+
+  assign sticky_write_ones = write_bits[NUM_INPUTS-1:0];
+  assign framing_sticky_clear  = {NUM_INPUTS{write_commit & access_decode_q.framing_sticky}} &
+      sticky_write_ones;
+  assign align_sticky_clear    = {NUM_INPUTS{write_commit & access_decode_q.align_sticky}} &
+      sticky_write_ones;
+  assign upstream_sticky_clear = {NUM_INPUTS{write_commit & access_decode_q.upstream_sticky}} &
+      sticky_write_ones;
+
+  pjt_bdt_regs_counters #(
+      .NUM_INPUTS(NUM_INPUTS)
+  ) u_counters (
+      .clk                                (clk),
+      .rst_n                              (rst_n),
+      .regs_counters_clear                (counter_clear_q),
+      .regs_counters_framing_sticky_clear (framing_sticky_clear),
+      .regs_counters_align_sticky_clear   (align_sticky_clear),
+      .regs_counters_upstream_sticky_clear(upstream_sticky_clear),
+      .input_regs_orbit_error             (input_regs_orbit_error),
+      .input_regs_framing_error           (input_regs_framing_error),
+      .input_regs_align_error             (input_regs_align_error),
+      .input_regs_upstream_empty          (input_regs_upstream_empty),
+      .out_regs_valid                     (out_regs_valid),
+      .out_regs_empty                     (out_regs_empty),
+      .out_regs_decision                  (out_regs_decision),
+      .counters_regs_framing_count        (framing_count),
+      .counters_regs_align_count          (align_count),
+      .counters_regs_upstream_count       (upstream_count),
+      .counters_regs_framing_sticky       (framing_sticky),
+      .counters_regs_align_sticky         (align_sticky),
+      .counters_regs_upstream_sticky      (upstream_sticky),
+      .counters_regs_crossing_count       (crossing_count),
+      .counters_regs_empty_count          (empty_count),
+      .counters_regs_orbit_count          (orbit_error_count),
+      .counters_regs_decision_count       (decision_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read mux
+  // ---------------------------------------------------------------------------
+  size_reg_t                                        size_read;
+  status_reg_t                                      status_read;
+  control_reg_t                                     control_read;
+  logic                                             status_enable;
+  logic         [INPUTS_MAX-1:0][ERROR_COUNT_W-1:0] framing_count_read;
+  logic         [INPUTS_MAX-1:0][ERROR_COUNT_W-1:0] align_count_read;
+  logic         [INPUTS_MAX-1:0][ERROR_COUNT_W-1:0] upstream_count_read;
+
+  // In an apply cycle the status already names the new epoch, whose bank is
+  // loaded at the end of the cycle, so its enable is taken from the shadow.
+  assign status_enable = (input_regs_apply && (input_regs_apply_epoch == input_regs_status.epoch)) ?
+      shadow.enable : bank_q[input_regs_status.epoch].enable;
+
+  // Per-input arrays are padded with zeros to INPUTS_MAX entries, so that no
+  // index leaves them. The decode already answers PSLVERR for the padding.
+  assign framing_count_read = (INPUTS_MAX * ERROR_COUNT_W)'(framing_count);
+  assign align_count_read = (INPUTS_MAX * ERROR_COUNT_W)'(align_count);
+  assign upstream_count_read = (INPUTS_MAX * ERROR_COUNT_W)'(upstream_count);
+
+  always_comb begin
+    size_read                  = '0;
+    size_read.inputs           = 4'(NUM_INPUTS);
+    size_read.engines          = 4'(NUM_ENGINES);
+    size_read.trees            = 8'(TREES);
+
+    status_read                = '0;
+    status_read.locked         = input_regs_status.locked;
+    status_read.draining       = input_regs_status.draining;
+    status_read.marker_pending = input_regs_status.marker_pending;
+    status_read.table_idle     = table_idle;
+    status_read.enable         = status_enable;
+    status_read.epoch          = input_regs_status.epoch;
+
+    control_read               = '0;
+    control_read.apply_hold    = apply_hold_q;
+  end
+
+  always_comb begin
+    read_value = '0;
+    read_value |= select(bus_decode.id, BDT_BLOCK_ID);
+    read_value |= select(bus_decode.version, BDT_BLOCK_VERSION);
+    read_value |= select(bus_decode.size, size_read);
+    read_value |= select(bus_decode.control, control_read);
+    read_value |= select(bus_decode.align_delay, DATA_W'(align_delay_q));
+    read_value |= select(bus_decode.status, status_read);
+    read_value |= select(bus_decode.tree_count, DATA_W'(tree_count_q));
+    read_value |= select(bus_decode.input_mask, DATA_W'(shadow.input_mask));
+    read_value |= select(bus_decode.ht_threshold, DATA_W'(shadow.ht_threshold));
+    read_value |= select(bus_decode.mass_shift, DATA_W'(shadow.mass_shift));
+    read_value |= select(bus_decode.enable, DATA_W'(shadow.enable));
+    read_value |= select(bus_decode.bias, DATA_W'(unsigned'(shadow.bias)));
+    read_value |= select(bus_decode.threshold, DATA_W'(shadow.threshold[bus_decision]));
+    read_value |= select(bus_decode.eta_offset, DATA_W'(shadow.eta_offset[bus_input]));
+    read_value |= select(bus_decode.framing_sticky, DATA_W'(framing_sticky));
+    read_value |= select(bus_decode.align_sticky, DATA_W'(align_sticky));
+    read_value |= select(bus_decode.upstream_sticky, DATA_W'(upstream_sticky));
+    read_value |= select(bus_decode.crossing_count, crossing_count);
+    read_value |= select(bus_decode.empty_count, empty_count);
+    read_value |= select(bus_decode.orbit_error_count, DATA_W'(orbit_error_count));
+    read_value |= select(bus_decode.decision_count, decision_count[bus_decision]);
+    read_value |= select(bus_decode.framing_count, DATA_W'(framing_count_read[bus_input]));
+    read_value |= select(bus_decode.align_count, DATA_W'(align_count_read[bus_input]));
+    read_value |= select(bus_decode.upstream_count, DATA_W'(upstream_count_read[bus_input]));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic logic [DATA_W-1:0] select(input logic hit, input logic [DATA_W-1:0] value);
+    return {DATA_W{hit}} & value;
+  endfunction
+
+  // Word w below 15 is node w + 1 - 2^L of level L, numbered from 1 in heap
+  // order; words 16 to 31 are the leaves.
+  function automatic tree_slot_t tree_slot(input logic [TREE_WORD_W-1:0] word);
+    logic       [PATH_W-1:0] heap;
+    tree_slot_t              slot;
+    heap = word[PATH_W-1:0] + 1'b1;
+    slot = '0;
+    if (word[PATH_W]) begin
+      slot.table_sel = TABLE_LEAF;
+      slot.index     = word[PATH_W-1:0];
+    end else if (heap[3]) begin
+      slot.table_sel = TABLE_SEL_W'(3);
+      slot.index     = PATH_W'(heap[2:0]);
+    end else if (heap[2]) begin
+      slot.table_sel = TABLE_SEL_W'(2);
+      slot.index     = PATH_W'(heap[1:0]);
+    end else if (heap[1]) begin
+      slot.table_sel = TABLE_SEL_W'(1);
+      slot.index     = PATH_W'(heap[0]);
+    end
+    return slot;
+  endfunction
+
+  // Leaves keep VALUE only, nodes FEATURE and THRESHOLD.
+  function automatic logic [NODE_W-1:0] field_mask(input logic [TABLE_SEL_W-1:0] table_sel);
+    return (table_sel == TABLE_LEAF) ? NODE_W'({LEAF_W{1'b1}}) : '1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Unused inputs
+  // ---------------------------------------------------------------------------
+  logic unused_bus_bits;
+
+  assign unused_bus_bits = ^{apb_paddr[WORD_LSB-1:0], apb_pprot, control_write.reserved,
+      write_keep[DATA_W-1:BDT_SCORE_W]};
+
+endmodule
