@@ -6,6 +6,8 @@ BDT_F       = rtl/build_bdt.f
 BDT_CHECK_F = rtl/checkers_bdt.f
 BDT_TOP     = pjt_bdt_top
 
+include dv/bdt_unit.mk
+
 # Supported sizes as NAME:NUM_INPUTS:NUM_ENGINES
 BDT_SIZES = default:4:4 small:2:1 large:8:8
 
@@ -25,3 +27,31 @@ elab-bdt:
 	$(call run_elab,$(BDT_F),NUM_INPUTS=4 NUM_ENGINES=4,$(BUILD)/elab/bdt_default,$(BDT_TOP))
 	$(call run_elab,$(BDT_F),NUM_INPUTS=2 NUM_ENGINES=1,$(BUILD)/elab/bdt_small,$(BDT_TOP))
 	$(call run_elab,$(BDT_F),NUM_INPUTS=8 NUM_ENGINES=8,$(BUILD)/elab/bdt_large,$(BDT_TOP))
+
+# ------------------------------------------------------------------------------
+# Top-level tests, one target per test module and size
+# ------------------------------------------------------------------------------
+BDT_TEST_PATH = dv/tests/bdt_top
+
+comma := ,
+
+# Test modules as THEME:SIZES
+BDT_TOP_THEMES = random:default,small,large throughput:default errors:default,small,large \
+                 jets:default,small,large registers:default,small,large reset:default,small \
+                 random_state:default
+
+BDT_TEST_TARGETS = $(foreach entry,$(BDT_TOP_THEMES),\
+                     $(foreach size,$(subst $(comma), ,$(lastword $(subst :, ,$(entry)))),\
+                       bdt-top-$(firstword $(subst :, ,$(entry)))-$(size)))
+
+# Extra simulator options of a theme
+BDT_EXTRA_random_state = $(call SIM_RANDOM_STATE,$(SEED),$(BDT_TOP))
+
+bdt-top-%-default: venv
+	$(call run_cocotb,$(BDT_TOP),-f $(BDT_F) -f $(BDT_CHECK_F),test_bdt_$*,$(BDT_TEST_PATH),NUM_INPUTS=4 NUM_ENGINES=4,$(TEST_DIR)/bdt_$*_default,$(SEED),$(BDT_EXTRA_$*))
+
+bdt-top-%-small: venv
+	$(call run_cocotb,$(BDT_TOP),-f $(BDT_F) -f $(BDT_CHECK_F),test_bdt_$*,$(BDT_TEST_PATH),NUM_INPUTS=2 NUM_ENGINES=1,$(TEST_DIR)/bdt_$*_small,$(SEED),$(BDT_EXTRA_$*))
+
+bdt-top-%-large: venv
+	$(call run_cocotb,$(BDT_TOP),-f $(BDT_F) -f $(BDT_CHECK_F),test_bdt_$*,$(BDT_TEST_PATH),NUM_INPUTS=8 NUM_ENGINES=8,$(TEST_DIR)/bdt_$*_large,$(SEED),$(BDT_EXTRA_$*))

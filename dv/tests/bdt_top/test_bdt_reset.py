@@ -1,0 +1,91 @@
+# =============================================================================
+# test_bdt_reset.py : reset under traffic and accesses around reset
+# =============================================================================
+import cocotb
+
+from common import check_latency, expect_beats, scenario
+from pjt_bdt_tb import run_scenario
+from pjt_bdt_tb.stimulus import (ALIGN_DELAY, BLOCK_ID, BLOCK_VERSION, ID, SYNC_CYCLES, TREE_COUNT, VERSION,
+                                 read, write)
+
+RESET_LENGTH = 6
+
+
+def reprogram(run, cycle):
+    """Shadows, ALIGN_DELAY and TREE_COUNT again after a reset; the table itself is kept."""
+    ops = [write(ALIGN_DELAY, run.delay, label="align delay"),
+           write(TREE_COUNT, run.tree_count, label="tree count")] + run.config_writes()
+    run.at(cycle, *ops)
+
+
+def no_beats(first, last):
+    def check(board):
+        seen = [cycle for cycle, _ in board.beats if first <= cycle < last]
+        return [f"decision beats in cycles {seen[:8]} between reset and relock"] if seen else []
+
+    return check
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    run = scenario(dut, "reset_mid_traffic", seed=601, crossings=80, skew=30, orbit=24)
+    run.random_config()
+    run.random_trees()
+    run.finalize()
+
+    # Reset while crossings 27 to 30 are in flight, relock at the orbit of crossing 48
+    first = run.start(30) + 5
+    run.reset(first, RESET_LENGTH)
+    reprogram(run, first + RESET_LENGTH + SYNC_CYCLES + 4)
+    clean = {"EMPTY": 0, "BAD_MASK": 0, "DISABLED": 0}
+    run.checks.append(expect_beats({b: clean for b in list(range(0, 26)) + list(range(48, 80))}))
+    run.checks.append(no_beats(first, run.start(48)))
+    run.checks.append(check_latency(crossings=range(48, 80), minimum=30))
+    await run_scenario(dut, run)
+
+
+def completes_late(op, value):
+    def check(board):
+        access = op.access
+        if access is None or access.ready_cycle is None:
+            return [f"{op}: did not complete"]
+        errors = []
+        if access.ready_cycle <= access.setup_cycle + 2:
+            errors.append(f"{op}: ready in cycle {access.ready_cycle}, set up in {access.setup_cycle}, "
+                          f"without the extra wait states of a synchronized reset")
+        if access.pslverr or access.prdata != value:
+            errors.append(f"{op}: read {access.prdata:#010x} PSLVERR {access.pslverr}, expected {value:#010x}")
+        return errors
+
+    return check
+
+
+@cocotb.test()
+async def test_access_first_cycle_after_reset(dut):
+    run = scenario(dut, "access_first_cycle_after_reset", seed=602, crossings=60, skew=20, orbit=24)
+    run.random_config()
+    run.random_trees()
+    run.finalize()
+    first = run.start(26) + 3
+    run.reset(first, RESET_LENGTH)
+    identity = read(ID, label="first cycle")
+    run.at(first + RESET_LENGTH, identity, read(VERSION, label="next"))
+    reprogram(run, first + RESET_LENGTH + 20)
+    run.checks.append(completes_late(identity, BLOCK_ID))
+    run.checks.append(check_latency(crossings=range(48, 60), minimum=10))
+    await run_scenario(dut, run)
+
+
+@cocotb.test()
+async def test_access_during_reset(dut):
+    run = scenario(dut, "access_during_reset", seed=603, crossings=60, skew=20, orbit=24)
+    run.random_config()
+    run.random_trees()
+    run.finalize()
+    first = run.start(22) + 9
+    run.reset(first, RESET_LENGTH)
+    version = read(VERSION, label="in reset")
+    run.at(first + 2, version)
+    reprogram(run, first + RESET_LENGTH + 20)
+    run.checks.append(completes_late(version, BLOCK_VERSION))
+    await run_scenario(dut, run)
