@@ -37,7 +37,158 @@ def read_build(folder: Path) -> dict:
     return {"areas": areas, "slack": slack, "cells": cells, "total": float(total.group(2))}
 
 
+# ------------------------------------------------------------------------------
+# Classifier builds
+# ------------------------------------------------------------------------------
+CELLS_RE = re.compile(r"^\s+(\d+)\s+([0-9.]+) cells$")
+AIM_RE = re.compile(r"^Module (\S+): period ([0-9.]+), of which the aim leaves ([0-9.]+) unused")
+PATH_RE = re.compile(r"^Path from (\S+) to (\S+): starts at (-?[0-9.]+), arrives at (-?[0-9.]+), "
+                     r"is needed at (-?[0-9.]+), slack (-?[0-9.]+)")
+ENDPOINT_RE = re.compile(r"^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)")
+REGISTER_SUFFIX_RE = re.compile(r"\$_[A-Z0-9_]+_(/[A-Z]+)?$")
+PIN_RE = re.compile(r"/(CLK|D|Q|QN)$")
+
+
+def point_name(point: str) -> str:
+    return PIN_RE.sub("", REGISTER_SUFFIX_RE.sub("", point))
+
+
+def is_port(point: str) -> bool:
+    return "/" not in point
+
+
+def path_kind(start: str, end: str) -> str:
+    return f"{'input' if is_port(start) else 'register'} to {'output' if is_port(end) else 'register'}"
+
+
+def read_units(folder: Path, units: list) -> dict:
+    """Area and cells of each kept unit, its variants added up."""
+    text = (folder / "area.txt").read_text()
+    found = {}
+    module = None
+    for line in text.splitlines():
+        if line.startswith("==="):
+            header = MODULE_RE.match(line)
+            module = header.group(1) if header else None
+            continue
+        cells = CELLS_RE.match(line)
+        if cells and module:
+            found.setdefault(module, {})["cells"] = int(cells.group(1))
+        area = AREA_RE.search(line)
+        if area:
+            found.setdefault(area.group(1), {})["area"] = float(area.group(2))
+    result = {}
+    for unit in units:
+        variants = [name for name in found
+                    if name == unit or name.startswith(unit + "__") or name.startswith(unit + "$")]
+        if not variants or any("area" not in found[name] or "cells" not in found[name]
+                               for name in variants):
+            raise SystemExit(f"{folder}: no area or cell count of {unit} in area.txt")
+        result[unit] = {"area": sum(found[name]["area"] for name in variants),
+                        "cells": sum(found[name]["cells"] for name in variants),
+                        "copies": len(variants)}
+    return result
+
+
+def read_classifier(folder: Path, top: str, units: list) -> dict:
+    build = read_build(folder)
+    blocks = read_units(folder, units + [top])
+    build["cells"] = sum(entry["cells"] for entry in blocks.values())
+    kept = sum(entry["area"] for entry in blocks.values())
+    if abs(kept - build["total"]) > 0.01 * build["total"]:
+        raise SystemExit(f"{folder}: unit areas add up to {kept:.1f}, not {build['total']:.1f}")
+
+    registers = re.search(r"^registers (\d+)$", (folder / "results.txt").read_text(), re.M)
+    if not registers:
+        raise SystemExit(f"{folder}: no register count in results.txt")
+
+    estimate = (folder / "estimate.txt").read_text().splitlines()
+    aim = next((AIM_RE.match(line) for line in estimate if AIM_RE.match(line)), None)
+    if not aim:
+        raise SystemExit(f"{folder}: no period line in estimate.txt")
+    spare = float(aim.group(3))
+    paths = []
+    for line in estimate:
+        match = PATH_RE.match(line)
+        if match:
+            paths.append({"kind": path_kind(match.group(1), match.group(2)),
+                          "start": point_name(match.group(1)), "end": point_name(match.group(2)),
+                          "slack": float(match.group(6)) + spare})
+    if not any(path["kind"] == "register to register" for path in paths):
+        raise SystemExit(f"{folder}: no register to register path in estimate.txt")
+
+    endpoints = []
+    for line in (folder / "paths.txt").read_text().splitlines():
+        match = ENDPOINT_RE.match(line)
+        if match:
+            endpoints.append({"start": point_name(match.group(3)), "end": point_name(match.group(1)),
+                              "slack": float(match.group(2))})
+    if not endpoints:
+        raise SystemExit(f"{folder}: no endpoints in paths.txt")
+
+    return {"build": build, "units": blocks, "registers": int(registers.group(1)),
+            "period": float(aim.group(2)), "spare": spare, "paths": paths, "endpoints": endpoints}
+
+
+def classifier_main(args: list) -> int:
+    root, top, margin = Path(args[0]), args[1], int(args[2])
+    sizes = [entry.split(":") for entry in args[3].split()]
+    units = args[4].split()
+    builds = {name: read_classifier(root / folder, top, units) for name, folder in sizes}
+    names = [name for name, _ in sizes]
+    period = builds[names[0]]["period"]
+
+    lines = ["# Classifier synthesis", "",
+             f"Slow corner, clock of {period:.0f} ps, of which synthesis keeps {margin} ps free "
+             "for routing. Slacks count against the full clock.", ""]
+    lines.append("| Unit | " + " | ".join(f"{name} area (um2) | {name} cells" for name in names) + " |")
+    lines.append("|---|" + "---|---|" * len(names))
+    for unit in units + [top]:
+        cells = []
+        for name in names:
+            entry = builds[name]["units"][unit]
+            cells.append(f"{entry['area']:.1f} | {entry['cells']}")
+        label = f"{unit} (top level)" if unit == top else unit
+        copies = {builds[name]["units"][unit]["copies"] for name in names}
+        if unit != top and copies != {1}:
+            label = f"{unit} (" + ", ".join(f"{builds[name]['units'][unit]['copies']} in {name}"
+                                            for name in names) + ")"
+        lines.append(f"| {label} | " + " | ".join(cells) + " |")
+    lines.append("| total | " + " | ".join(f"{builds[name]['build']['total']:.1f} | "
+                                          f"{builds[name]['build']['cells']}" for name in names) + " |")
+    lines.append("")
+    for name in names:
+        build = builds[name]
+        lines.append(f"Registers, {name} build: {build['registers']}")
+    for name in names:
+        lines.append(f"Worst setup slack, {name} build: {builds[name]['build']['slack']:+d} ps "
+                     f"at {period:.0f} ps")
+    for name in names:
+        build = builds[name]
+        lines += ["", f"## Latest paths, {name} build", "",
+                  "By the estimate of the layout behind the worst slack.", "",
+                  "| Kind | Start | End | Slack (ps) |", "|---|---|---|---|"]
+        for path in build["paths"]:
+            lines.append(f"| {path['kind']} | {path['start']} | {path['end']} | {path['slack']:+.0f} |")
+        lines += ["", f"Latest endpoints of the netlist, {name} build, with ideal clocks and "
+                  "no buffering of wide nets.", "",
+                  "| Start | End | Slack (ps) |", "|---|---|---|"]
+        for endpoint in build["endpoints"][:10]:
+            lines.append(f"| {endpoint['start']} | {endpoint['end']} | {endpoint['slack']:+.0f} |")
+
+    text = "\n".join(lines)
+    print(text)
+    (root / "bdt_summary.md").write_text(text + "\n")
+    failed = [name for name in names if builds[name]["build"]["slack"] < 0]
+    if failed:
+        print(f"clock missed in: {', '.join(failed)}")
+        return 1
+    return 0
+
+
 def main() -> int:
+    if sys.argv[1] == "--classifier":
+        return classifier_main(sys.argv[2:])
     root = Path(sys.argv[1])
     units = sys.argv[2].split()
     builds = {name: read_build(root / name) for name in ("cluster", "tag")}
