@@ -1,5 +1,5 @@
 # ==============================================================================
-# bdt.mk : lint, elaboration and tests of the trigger classifier
+# bdt.mk : lint, elaboration, tests and synthesis of the trigger classifier
 # ==============================================================================
 
 BDT_F       = rtl/build_bdt.f
@@ -55,3 +55,27 @@ bdt-top-%-small: venv
 
 bdt-top-%-large: venv
 	$(call run_cocotb,$(BDT_TOP),-f $(BDT_F) -f $(BDT_CHECK_F),test_bdt_$*,$(BDT_TEST_PATH),NUM_INPUTS=8 NUM_ENGINES=8,$(TEST_DIR)/bdt_$*_large,$(SEED),$(BDT_EXTRA_$*))
+
+# ------------------------------------------------------------------------------
+# Synthesis
+# ------------------------------------------------------------------------------
+BDT_UNITS        = pjt_bdt_input pjt_bdt_merge pjt_bdt_feature pjt_bdt_engine pjt_bdt_score \
+                   pjt_bdt_out pjt_bdt_regs
+BDT_SYNTH_SIZES  = default large
+
+# Time in ps that synthesis leaves free for routing
+BDT_SYNTH_MARGIN = 100
+
+# NUM_INPUTS and NUM_ENGINES of a size in BDT_SIZES
+bdt_params = $(foreach entry,$(filter $(1):%,$(BDT_SIZES)),$(strip \
+               NUM_INPUTS=$(word 2,$(subst :, ,$(entry))) NUM_ENGINES=$(word 3,$(subst :, ,$(entry)))))
+
+.PHONY: synth-bdt $(addprefix synth-bdt-,$(BDT_SYNTH_SIZES))
+
+synth-bdt: venv $(addprefix synth-bdt-,$(BDT_SYNTH_SIZES))
+	$(SYNTH_REPORT) --classifier $(BUILD)/synth $(BDT_TOP) $(BDT_SYNTH_MARGIN) \
+	  "$(foreach size,$(BDT_SYNTH_SIZES),$(size):bdt_$(size))" "$(BDT_UNITS)"
+
+$(addprefix synth-bdt-,$(BDT_SYNTH_SIZES)): synth-bdt-%:
+	$(if $(call bdt_params,$*),,$(error size $* is not in BDT_SIZES))
+	$(call run_synth_paths,$(BDT_TOP),$(call bdt_params,$*),$(BDT_F),$(BDT_UNITS),$(BUILD)/synth/bdt_$*,$(BDT_SYNTH_MARGIN))
