@@ -160,7 +160,9 @@ c + 2 and later. Beats of a run past the seventh write nothing.
 The read side (4.3) clears the tag valid bit and the good flag of the slot
 of every crossing that it checks, so a slot is never taken as good for two
 crossings. A clear of the read side and a set of the good flag that meet in
-one cycle leave the flag clear. Reset clears every tag valid bit and good
+one cycle leave the flag clear. A clear of the read side and a header write
+that meet in one cycle leave the header's tag valid, because the earliest
+header that the window of 4.4 allows is written in the cycle of the check. Reset clears every tag valid bit and good
 flag. So does the end of a drain (4.4), in the cycle after the last drain
 cycle, and a buffer write in that cycle is lost. The jets of a slot are not
 reset, and a slot never written since reset is read as bad.
@@ -248,7 +250,8 @@ orbit error, and so is a marker in cycle t itself. The timer is unlocked
 from cycle t + 1 and draining from cycle t + 1 to cycle t + 80. Markers in
 those cycles are ignored. Every tag valid bit and good flag is cleared in
 cycle t + 81, and the first marker from cycle t + 81 on locks the timer
-again, as in 4.1. A resync while unlocked only starts the drain.
+again, as in 4.1. A resync while unlocked only starts the drain, and a
+resync during a drain starts it again, with t the cycle of the later write.
 
 5 Verdict and Errors
 ====================
@@ -427,7 +430,8 @@ signed 24-bit values.
 Registers are 32 bits wide at word-aligned byte addresses. ``apb_paddr``
 bits [1:0] are ignored. An access has one wait state: the first access
 cycle has ``apb_pready`` low and the second has it high. A read of the tree
-table has two wait states. A write updates the register at the end of the
+table has three wait states, because the table address is registered before
+the table is read. A write updates the register at the end of the
 cycle in which ``apb_pready`` is high, with byte lanes selected by
 ``apb_pstrb``. The tree table ignores ``apb_pstrb`` and is always written
 whole. A read returns the value the register had in the first access
@@ -478,10 +482,12 @@ Offset          Name                   Access  Reset       Fields
 0x4000-0x7FFF   TREE                   RW-T    none        Tree table (8.4)
 ==============  =====================  ======  ==========  =====================================================
 
-STATUS.EPOCH is the epoch of the most recently started crossing, and
-STATUS.ENABLE is the ensemble enable of that epoch's bank.
-STATUS.MARKER_PENDING is set from an accepted marker, or a marker that
-locks, until its crossing starts. STATUS.TABLE_IDLE is the table rule of
+STATUS.EPOCH is the epoch of the most recently started crossing, counting
+a crossing that starts in the first access cycle of the read, and
+STATUS.ENABLE is the ensemble enable of that epoch's bank as it stands after
+an apply of that cycle. STATUS.MARKER_PENDING is set from the cycle after an
+accepted marker, or a marker that locks, to the cycle before its crossing
+starts. STATUS.LOCKED is set from s(0). STATUS.TABLE_IDLE is the table rule of
 8.5. The counters count as follows:
 
 * FRAMING_COUNT once per framing error (3.2);
@@ -581,6 +587,7 @@ Tree table access whose first access cycle is     Idle is taken from the banks b
 s(0) of an apply                                  outcome is as for any other cycle (8.5)
 Tree table write after ENABLE is written 1        Refused (8.5)
 Good flag set and read-side clear in one cycle    The flag is clear (3.3)
+Header write and read-side clear in one cycle     The header's tag is valid (3.3)
 Buffer write in the cycle after a drain           Lost (3.3)
 RESYNC and a marker in one cycle                  The marker is dropped if its crossing would start
                                                   after the cycle of the resync write

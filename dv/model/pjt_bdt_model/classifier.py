@@ -213,13 +213,20 @@ class Classifier:
         pending = (self.lock_target is not None and self.lock_target > cycle) or (
             self.pending_target is not None and self.pending_target > cycle
         )
+        # A crossing 0 that starts in this cycle counts, with its apply
+        orbit_start = self.lock_target == cycle or (
+            self.locked and self.next_start == cycle and self.pending_target == cycle
+        )
+        epoch, enable = self.epoch, self.banks[self.epoch].enable
+        if orbit_start and not self.registers.apply_hold:
+            epoch, enable = epoch ^ 1, self.registers.shadow.enable
         return (
             int(locked)
             | int(self.draining(cycle)) << 1
             | int(pending) << 2
             | int(self.table_idle()) << 3
-            | int(self.banks[self.epoch].enable) << 4
-            | self.epoch << 5
+            | int(enable) << 4
+            | epoch << 5
         )
 
     # -------------------------------------------------------------------------
@@ -444,7 +451,7 @@ class Classifier:
                 value = self.status(cycle)
             else:
                 value = self.registers.read(target)
-        waits = 2 if not access.write and target.kind == "tree" else 1
+        waits = 3 if not access.write and target.kind == "tree" else 1
         self.take_cycle = cycle
         self.ready_cycle = cycle + waits
         self.access_target = target

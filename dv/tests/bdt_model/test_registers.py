@@ -94,11 +94,11 @@ def test_table_rule_and_read_wait_states():
     stim.marker_at(MARKER + 16 * CROSSING)
     result = run(stim, 2, 1)
     apb = result.apb
-    assert apb[first_read][1] == 0x1F_FFFF and apb[first_read][0] - stim.apb[first_read].setup_cycle == 3
+    assert apb[first_read][1] == 0x1F_FFFF and apb[first_read][0] - stim.apb[first_read].setup_cycle == 4
     assert apb[first_read + 1][1] == 0x8001
     assert apb[first_read + 2][1] is None
     assert apb[refused][2] == 1 and apb[refused + 1][2] == 1 and apb[refused + 1][1] == 0
-    assert apb[refused + 1][0] - stim.apb[refused + 1].setup_cycle == 3
+    assert apb[refused + 1][0] - stim.apb[refused + 1].setup_cycle == 4
     assert apb[refused + 2][2] == 1 and apb[refused + 3][1] == 0
     assert apb[refused + 4][1] & 0x8 == 0
     # Two applies with ENABLE clear make the table idle again
