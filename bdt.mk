@@ -7,6 +7,7 @@ BDT_CHECK_F = rtl/checkers_bdt.f
 BDT_TOP     = pjt_bdt_top
 
 include dv/bdt_unit.mk
+include dv/system.mk
 
 # Supported sizes as NAME:NUM_INPUTS:NUM_ENGINES
 BDT_SIZES = default:4:4 small:2:1 large:8:8
@@ -43,6 +44,9 @@ BDT_TOP_THEMES = random:default,small,large throughput:default errors:default,sm
 BDT_TEST_TARGETS = $(foreach entry,$(BDT_TOP_THEMES),\
                      $(foreach size,$(subst $(comma), ,$(lastword $(subst :, ,$(entry)))),\
                        bdt-top-$(firstword $(subst :, ,$(entry)))-$(size)))
+
+# Two jet processors feeding a two-input classifier
+BDT_TEST_TARGETS += bdt-system
 
 # Extra simulator options of a theme
 BDT_EXTRA_random_state = $(call SIM_RANDOM_STATE,$(SEED),$(BDT_TOP))
