@@ -39,7 +39,8 @@ comma := ,
 # Test modules as THEME:SIZES
 BDT_TOP_THEMES = random:default,small,large throughput:default errors:default,small,large \
                  jets:default,small,large registers:default,small,large reset:default,small \
-                 random_state:default ensemble:default,large
+                 random_state:default ensemble:default,large config:default,small,large \
+                 values:default,small,large review:default,small,large timer:default,small,large
 
 BDT_TEST_TARGETS = $(foreach entry,$(BDT_TOP_THEMES),\
                      $(foreach size,$(subst $(comma), ,$(lastword $(subst :, ,$(entry)))),\

@@ -6,7 +6,7 @@ from pyuvm import ConfigDB, uvm_env, uvm_root, uvm_sequence, uvm_test
 
 from .agents import (ApbAgent, ApbItem, InputAgent, InputBus, MarkerAgent, Recorder, ResetAgent, StreamItem,
                      Timebase, cycle_watchdog)
-from .plan import ACCESS_CYCLES
+from .plan import access_cycles
 from .scoreboard import Scoreboard
 
 # Cycles allowed beyond the plan before the run counts as hung
@@ -96,7 +96,7 @@ class BdtTest(uvm_test):
         for p, agent in enumerate(env.inputs):
             await StreamSeq(f"input{p}", (pins["in_valid"][:, p], pins["in_data"][:, p])).start(agent.sequencer)
         timebase.start()
-        limit = scenario.end_cycle + ACCESS_CYCLES * (len(scenario.setup) + len(scenario.final)) + WATCHDOG_MARGIN
+        limit = scenario.end_cycle + access_cycles(scenario.setup) + access_cycles(scenario.final) + WATCHDOG_MARGIN
         self.watchdog = cocotb.start_soon(cycle_watchdog(timebase, limit, scenario.name))
 
         # Set-up, which must end before the lock marker

@@ -7,10 +7,16 @@ from .stimulus import (ALIGN_DELAY, ALIGN_DELAY_MAX, BC_MOD, BIAS, BIAS_BITS, CR
                        ETA_OFFSET, ETA_OFFSET_MAX, FRAME_BEATS, HEADER_JUNK_MASK, HT_THRESHOLD,
                        INPUT_MASK, JET_JUNK_MASK, JETS, MASS_SHIFT, RESET_CYCLES, RESET_START, ROWS,
                        SKEW_MAX, SYNC_CYCLES, THRESHOLD, TREE_COUNT, Frame, estimate_features, latency,
-                       random_jets, random_tree, read, register_offsets, tree_address, write)
+                       TREE, random_jets, random_tree, read, register_offsets, tree_address, write)
 
-# Accesses take a setup cycle and two access cycles
+# Accesses take a setup cycle and two access cycles, a tree table read two more
 ACCESS_CYCLES = 3
+TABLE_READ_EXTRA = 2
+
+
+def access_cycles(ops):
+    """Cycles that a run of back-to-back accesses takes."""
+    return sum(ACCESS_CYCLES + (TABLE_READ_EXTRA if not op.write and op.addr >= TREE else 0) for op in ops)
 
 # Cycles after the last beat of a run before the read-back
 TAIL = 80
@@ -180,7 +186,7 @@ class Scenario:
     def finalize(self, setup=None):
         """Fix the set-up accesses and place the lock marker after them."""
         self.setup = self.program() if setup is None else setup
-        busy = self.setup_cycle + ACCESS_CYCLES * len(self.setup) + 20
+        busy = self.setup_cycle + access_cycles(self.setup) + 20
         first_header = self.delay - 1 - CROSSING * self.lead - self.extra - max(self.offsets)
         earliest = self.release_cycle + SYNC_CYCLES + 4
         self.lock_cycle = max(busy, earliest - first_header)
@@ -283,7 +289,7 @@ class Scenario:
 
     def render(self):
         """Per-cycle pins: rst_n, in_valid, in_data and orbit_marker."""
-        timed_end = max([cycle + ACCESS_CYCLES * len(ops) for cycle, ops in self.timed], default=0)
+        timed_end = max([cycle + access_cycles(ops) for cycle, ops in self.timed], default=0)
         self.end_cycle = max(self.last_frame_cycle(), timed_end, self.start(self.crossings - 1)) + \
             self.latency() + TAIL
         count = self.end_cycle

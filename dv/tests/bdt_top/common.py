@@ -158,3 +158,124 @@ def check_scores(crossings=None):
         return errors[:8]
 
     return check
+
+
+# -----------------------------------------------------------------------------
+# Register responses and read values
+# -----------------------------------------------------------------------------
+def expect_responses(table):
+    """(op, PSLVERR, read data or None) of planned accesses."""
+
+    def check(board):
+        errors = []
+        for op, slverr, data in table:
+            access = op.access
+            if access is None or access.ready_cycle is None:
+                errors.append(f"{op}: did not complete")
+                continue
+            if access.pslverr != slverr:
+                errors.append(f"{op}: PSLVERR {access.pslverr}, expected {slverr}")
+            if data is not None and access.prdata != data:
+                errors.append(f"{op}: read {access.prdata:#010x}, expected {data:#010x}")
+        return errors
+
+    return check
+
+
+def first_access_cycle(op):
+    return None if op.access is None else op.access.setup_cycle + 1
+
+
+def final_value(board, addr):
+    """Read-back of a register after the run, or None if it did not complete."""
+    for op in board.scenario.final:
+        if op.addr == addr and op.access is not None and op.access.ready_cycle is not None:
+            return op.access.prdata
+    return None
+
+
+def expect_final(table):
+    """Read-back values of the run, as {address: value}."""
+
+    def check(board):
+        errors = []
+        for addr, value in sorted(table.items()):
+            seen = final_value(board, addr)
+            if seen != value:
+                shown = "no read" if seen is None else f"{seen:#x}"
+                errors.append(f"read-back of {addr:#06x}: {shown}, expected {value:#x}")
+        return errors
+
+    return check
+
+
+# -----------------------------------------------------------------------------
+# Beats under a configuration that changes at the markers
+# -----------------------------------------------------------------------------
+def whole(run, b, mask):
+    """Crossing b has a whole, unshifted frame on every input outside the mask."""
+    for p in range(run.num_inputs):
+        if (mask >> p) & 1:
+            continue
+        frame = run.frame(p, b)
+        if (frame is None or frame.length != 7 or frame.shift or frame.empty or frame.holes
+                or frame.jet_count is not None or frame.bc != run.bc(b)):
+            return False
+    return True
+
+
+def expected_score(run, b, config):
+    features = estimate_features([run.frame(p, b) for p in range(run.num_inputs)], config)
+    score = config["bias"] + sum(tree.leaf(features) for tree in run.trees[:run.tree_count])
+    decision = sum(1 << k for k, value in enumerate(config["thresholds"]) if score >= value)
+    return score, decision, features
+
+
+def check_banks(bank_of, crossings, epoch_of=None):
+    """INPUT_MASK, DISABLED, EPOCH, SCORE and DECISION of clean crossings from the bank each should use.
+
+    bank_of(b) gives the configuration of crossing b in the form of Scenario.config.
+    """
+
+    def check(board):
+        run = board.scenario
+        errors = []
+        checked = 0
+        for b in crossings:
+            config = bank_of(b)
+            if not whole(run, b, config["mask"]):
+                continue
+            found = beat_of(board, b)
+            if found is None:
+                errors.append(f"crossing {b}: no decision beat")
+                continue
+            cycle, seen = found
+            expected = {"INPUT_MASK": config["mask"], "DISABLED": int(not config["enable"]), "EMPTY": 0}
+            if whole(run, b, 0):
+                expected["BAD_MASK"] = 0
+            if epoch_of is not None:
+                expected["EPOCH"] = epoch_of(b)
+            if config["enable"]:
+                score, decision, _ = expected_score(run, b, config)
+                expected.update({"SCORE": score, "DECISION": decision})
+            else:
+                expected.update({"SCORE": 0, "DECISION": 0})
+            wrong = [f"{name} {seen[name]} (expected {value})" for name, value in expected.items()
+                     if seen[name] != value]
+            checked += 1
+            if wrong:
+                errors.append(f"crossing {b} beat in cycle {cycle}: " + ", ".join(wrong))
+        board.notes.append(f"bank of {checked} crossings checked from the features")
+        return errors[:12]
+
+    return check
+
+
+def no_beats_between(first, last):
+    """No decision beat in cycles first to last - 1."""
+
+    def check(board):
+        seen = [cycle for cycle, _ in board.beats if first <= cycle < last]
+        return [f"decision beats in cycles {seen[:8]}, none expected from {first} to {last - 1}"] if seen else []
+
+    return check

@@ -18,7 +18,6 @@ from pjt_bdt_model import unpack_jets  # noqa: E402
 
 TABLE_IDLE = 1 << 3
 ORBIT = 140
-TABLE_READ_EXTRA = 2
 READ_BACK_CROSSINGS = 14
 LEAF_WORDS = list(range(LEAF_WORD, LEAF_WORD + LEAVES))
 
@@ -152,9 +151,6 @@ def program(run, read_backs=()):
     setup += [op for op, _ in read_backs]
     setup += run.config_writes()
     run.finalize(setup=setup)
-
-    # The plan allows three cycles an access, and a table read takes five
-    run.lock_cycle += TABLE_READ_EXTRA * len(read_backs)
     run.checks.append(check_table(status, list(read_backs)))
 
 
