@@ -249,9 +249,15 @@ produced the cases in the following table.
        arithmetic assertions of the bound checkers fail in four-state
        simulation.
      - minor
-     - None yet. The specification now says that such storage is read and
-       never reaches a frame (interface 10).
-     - None. Listed in the README's known issues.
+     - The read side zeroes the regions of a link whose slot tag at the
+       first ring is invalid or names another crossing, as it does for a
+       masked link. The tag is compared in its capture cycle against both
+       bunch counters the crossing can carry, so the select behind the read
+       register stays one level deep. Frames are unchanged, because such a
+       link is bad for the crossing (interface 5.1, 10).
+     - ``test_top_idle`` in both builds and from the random start state,
+       with the link checker's ``a_untagged_region_zero`` and
+       ``a_tagged_region_passed``
    * - 24
      - ``pjt_tag.sv`` was in no routed layout, because the tagger has no
        size parameter and its submodule layouts leave out its own logic.

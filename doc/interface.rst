@@ -241,9 +241,13 @@ s(b) + k. Link l is good for crossing b when all of the following hold:
 * in cycle s(b) + 13 the slot's tag is valid and equals b;
 * in cycle s(b) + 13 the slot's good flag is set.
 
-The regions of a masked link are read as zero, whether it is good or not.
-The link mask is taken from the configuration bank of the crossing's epoch
-(see 9.3).
+The regions of link l are read as zero in every ring of crossing b when
+the link is masked, or when the first of these conditions fails, that is,
+when in cycle s(b) the slot's tag is invalid or differs from b. Otherwise
+they are read from the slot, and the two conditions at cycle s(b) + 13 decide
+only the verdict. The regions of a link that is good for the crossing are
+therefore always read from its slot. The link mask is taken from the
+configuration bank of the crossing's epoch (see 9.3).
 
 5.2 Verdict
 -----------
@@ -600,8 +604,13 @@ frame is emitted. Reset clears all control state, unlocks the timer, sends
 every receiver to hunting, clears every tag, good flag, counter and sticky
 flag, and loads the shadows and both banks with their reset values.
 Crossings in flight are lost, and a frame cut by reset is not completed. The
-region storage is not reset. A slot that has not been written since reset is
-read like any other, but its link is bad for that crossing because its tag
-is invalid, so its contents never reach a frame: a masked link reads as
-zero, and an unmasked one empties the frame. The block has one clock domain,
-so a reset always resets the whole block.
+region storage is not reset. A slot that has not been written since reset has
+an invalid tag, so its regions are read as zero (5.1) and its link is bad for
+that crossing. An unmasked link in that state empties the frame. Links that
+are idle from reset therefore yield empty frames, with their bits set in the
+bad-link mask, until each is in sync and delivers whole frames. Note that a
+word lost in the first frame that a slot receives after reset is never
+written, while the tag of that frame is valid. If the link is unmasked, the
+undefined value of that word is read into the clustering of the crossing,
+and the frame is emptied because the good flag is clear. The block has one
+clock domain, so a reset always resets the whole block.

@@ -107,17 +107,59 @@ module pjt_link_read
   end
 
   // ---------------------------------------------------------------------------
-  // Link masking after the buffer read register
+  // Ring 0 tag check ahead of the read register
   // ---------------------------------------------------------------------------
-  logic [MASK_W-1:0] region_link_mask;
+  logic [       BC_W-1:0] next_bc_s3;
+  logic [NUM_SECTORS-1:0] next_match_s3;
+  logic [NUM_SECTORS-1:0] zero_match_s3;
+
+  // The tag of ring 0 is compared in its capture cycle against both bunch
+  // counters the crossing can carry, the successor of the running crossing
+  // and 0 for an orbit start, so the zeroing of ring 0 costs only a select
+  // behind the read register. A crossing without the orbit-start flag always
+  // follows its predecessor back to back, so next_bc_s3 holds its counter.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_bc_s3 <= '0;
+    end else if (timer_read_ctl_s3.valid) begin
+      next_bc_s3 <= timer_read_ctl_s3.xing.bc + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_match_s3 <= '0;
+      zero_match_s3 <= '0;
+    end else if (timer_read_tag_capture) begin
+      for (int l = 0; l < NUM_SECTORS; l++) begin
+        next_match_s3[l] <= rx_read_tag[l][timer_read_slot] == next_bc_s3;
+        zero_match_s3[l] <= rx_read_tag[l][timer_read_slot] == '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Region zeroing after the buffer read register
+  // ---------------------------------------------------------------------------
+  logic [     MASK_W-1:0] region_link_mask;
+  logic [NUM_SECTORS-1:0] first_ring_match;
+  logic [NUM_SECTORS-1:0] region_keep;
 
   // The bank of a new epoch loads at the end of s(0), so the mask is applied
   // after the read register, where ring 0 appears in s(0) + 1.
   assign region_link_mask = regs_cfg_bank[timer_read_ctl_s3.xing.epoch].link_mask;
 
+  assign first_ring_match = tag_valid_s3 &
+      (timer_read_ctl_s3.xing.orbit_start ? zero_match_s3 : next_match_s3);
+
+  // A link keeps its regions only when its tag passed the ring 0 check, so
+  // storage that was never written, or holds another crossing, reads as zero.
+  assign region_keep = (timer_read_ctl_s3.first ? first_ring_match : start_match_q) &
+      ~region_link_mask[NUM_SECTORS-1:0];
+
   always_comb begin
     for (int l = 0; l < NUM_SECTORS; l++) begin
-      link_pileup_region_s3[l] = region_link_mask[l] ? '0 : region_t'(rx_read_region_s3[l]);
+      link_pileup_region_s3[l] = region_keep[l] ? region_t'(rx_read_region_s3[l]) : '0;
     end
   end
 

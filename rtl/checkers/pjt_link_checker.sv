@@ -10,20 +10,23 @@ module pjt_link_checker
     parameter int unsigned NUM_RINGS   = RINGS,
     parameter int unsigned NUM_SECTORS = SECTORS
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            regs_link_resync,
-    input cfg_bank_t     [            1:0] regs_cfg_bank,
-    input ring_ctl_t                       link_ring_ctl_s3,
-    input region_t       [NUM_SECTORS-1:0] link_pileup_region_s3,
-    input logic                            link_out_verdict_valid,
-    input verdict_t                        link_out_verdict,
-    input timer_status_t                   link_regs_status,
-    input logic                            link_regs_apply,
-    input logic                            link_regs_apply_epoch,
-    input logic          [NUM_SECTORS-1:0] link_regs_crc_error,
-    input logic          [NUM_SECTORS-1:0] link_regs_incomplete,
-    input logic          [NUM_SECTORS-1:0] link_regs_align_error
+    input logic                                                        clk,
+    input logic                                                        rst_n,
+    input logic                                                        regs_link_resync,
+    input cfg_bank_t     [            1:0]                             regs_cfg_bank,
+    input ring_ctl_t                                                   link_ring_ctl_s3,
+    input region_t       [NUM_SECTORS-1:0]                             link_pileup_region_s3,
+    input logic                                                        link_out_verdict_valid,
+    input verdict_t                                                    link_out_verdict,
+    input timer_status_t                                               link_regs_status,
+    input logic                                                        link_regs_apply,
+    input logic                                                        link_regs_apply_epoch,
+    input logic          [NUM_SECTORS-1:0]                             link_regs_crc_error,
+    input logic          [NUM_SECTORS-1:0]                             link_regs_incomplete,
+    input logic          [NUM_SECTORS-1:0]                             link_regs_align_error,
+    input logic          [NUM_SECTORS-1:0][      HALF_W-1:0]           rx_read_region_s3,
+    input logic          [NUM_SECTORS-1:0][BUFFER_SLOTS-1:0][BC_W-1:0] rx_read_tag,
+    input logic          [NUM_SECTORS-1:0][BUFFER_SLOTS-1:0]           rx_read_tag_valid
 );
 
   localparam logic [MASK_W-1:0] SECTOR_MASK = MASK_W'((1 << NUM_SECTORS) - 1);
@@ -110,6 +113,55 @@ module pjt_link_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       link_ring_ctl_s3.valid && ring_link_mask[l] |-> link_pileup_region_s3[l] == '0)
     else $error("masked link %0d carries region data", l);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Region zeroing by the ring 0 tag check
+  // ---------------------------------------------------------------------------
+  logic [NUM_SECTORS-1:0][BUFFER_SLOTS-1:0][BC_W-1:0] read_tag;
+  logic [NUM_SECTORS-1:0][BUFFER_SLOTS-1:0]           read_tag_valid;
+  logic [     SLOT_W-1:0]                             ring_slot;
+  logic [NUM_SECTORS-1:0]                             start_tag_ok;
+  logic [NUM_SECTORS-1:0]                             start_tag_ok_q;
+  logic [NUM_SECTORS-1:0]                             ring_tag_ok;
+
+  // Ring k of a crossing is read one cycle before it shows on the ring
+  // stream, so the tags are delayed by one cycle to line up with ring 0.
+  always_ff @(posedge clk) begin
+    read_tag       <= rx_read_tag;
+    read_tag_valid <= rx_read_tag_valid;
+  end
+
+  assign ring_slot = link_ring_ctl_s3.xing.bc[SLOT_W-1:0];
+
+  always_comb begin
+    for (int l = 0; l < NUM_SECTORS; l++) begin
+      start_tag_ok[l] = read_tag_valid[l][ring_slot] &&
+          (read_tag[l][ring_slot] == link_ring_ctl_s3.xing.bc);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_tag_ok_q <= '0;
+    end else if (ring_first) begin
+      start_tag_ok_q <= start_tag_ok;
+    end
+  end
+
+  assign ring_tag_ok = ring_first ? start_tag_ok : start_tag_ok_q;
+
+  for (genvar l = 0; l < NUM_SECTORS; l++) begin : g_tag_zero
+    a_untagged_region_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      link_ring_ctl_s3.valid && !ring_tag_ok[l] |-> link_pileup_region_s3[l] == '0)
+    else $error("link %0d carries region data without a matching ring 0 tag", l);
+
+    a_tagged_region_passed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      link_ring_ctl_s3.valid && ring_tag_ok[l] && !ring_link_mask[l] |->
+        link_pileup_region_s3[l] == region_t'(rx_read_region_s3[l]))
+    else $error("link %0d region differs from its buffer read", l);
   end
 
   // ---------------------------------------------------------------------------
@@ -230,6 +282,9 @@ bind pjt_link pjt_link_checker #(
     .link_regs_apply_epoch (link_regs_apply_epoch),
     .link_regs_crc_error   (link_regs_crc_error),
     .link_regs_incomplete  (link_regs_incomplete),
-    .link_regs_align_error (link_regs_align_error)
+    .link_regs_align_error (link_regs_align_error),
+    .rx_read_region_s3     (rx_read_region_s3),
+    .rx_read_tag           (rx_read_tag),
+    .rx_read_tag_valid     (rx_read_tag_valid)
 );
 /* verilator lint_on SYNCASYNCNET */
