@@ -301,8 +301,8 @@ module pjt_bdt_regs
   // Access control
   // ---------------------------------------------------------------------------
   // An access is taken in its first cycle and completes in the next. A mapped
-  // tree table read waits one more cycle for the engine read data, refused or
-  // not, so its timing depends on the address only.
+  // tree table read, refused or not, holds off PREADY for two more cycles: the
+  // request is registered, then the engine answers a cycle after it.
   logic                                 apb_access;
   logic                                 access_start;
   logic                                 access_ready_q;
@@ -310,34 +310,29 @@ module pjt_bdt_regs
   logic                                 access_write_q;
   write_decode_t                        access_decode_q;
   logic          [INPUT_BLOCK_LOG2-1:0] access_index_q;
-  logic                                 table_wait_q;
+  logic                                 table_issue_q;
+  logic                                 table_data_q;
   logic                                 table_refused_q;
-  logic                                 table_read_issue;
-  logic                                 table_read_q;
-  logic          [        ENGINE_W-1:0] table_engine_q;
-  logic          [           ROW_W-1:0] table_row_q;
-  tree_slot_t                           table_slot_q;
   logic          [          DATA_W-1:0] read_value;
   logic          [          DATA_W-1:0] table_read_value;
   logic          [          DATA_W-1:0] read_data_q;
   logic                                 write_commit;
 
-  assign apb_access       = apb_psel & apb_penable;
-  assign access_start     = apb_access & ~apb_pready & ~table_wait_q;
-  assign table_read_issue = access_start & bus_table_read & table_idle;
+  assign apb_access   = apb_psel & apb_penable;
+  assign access_start = apb_access & ~apb_pready & ~table_issue_q & ~table_data_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       access_ready_q <= 1'b0;
       access_error_q <= 1'b0;
-      table_wait_q   <= 1'b0;
-      table_read_q   <= 1'b0;
+      table_issue_q  <= 1'b0;
+      table_data_q   <= 1'b0;
     end else begin
-      access_ready_q <= (access_start & ~bus_table_read) | table_wait_q;
+      access_ready_q <= (access_start & ~bus_table_read) | table_data_q;
       access_error_q <= (access_start & ~bus_table_read & bus_error) |
-          (table_wait_q & table_refused_q);
-      table_wait_q <= access_start & bus_table_read;
-      table_read_q <= table_read_issue;
+          (table_data_q & table_refused_q);
+      table_issue_q <= access_start & bus_table_read;
+      table_data_q <= table_issue_q;
     end
   end
 
@@ -347,9 +342,6 @@ module pjt_bdt_regs
       access_decode_q <= '0;
       access_index_q  <= '0;
       table_refused_q <= 1'b0;
-      table_engine_q  <= '0;
-      table_row_q     <= '0;
-      table_slot_q    <= '0;
     end else if (access_start) begin
       access_write_q                  <= apb_pwrite & ~bus_error;
       access_decode_q.control         <= bus_decode.control;
@@ -368,20 +360,17 @@ module pjt_bdt_regs
       access_decode_q.tree            <= bus_decode.tree;
       access_index_q                  <= bus_input;
       table_refused_q                 <= bus_error;
-      table_engine_q                  <= bus_engine;
-      table_row_q                     <= bus_row;
-      table_slot_q                    <= bus_slot;
     end
   end
 
   // The read value is registered in the first access cycle, so the mux has a
-  // whole cycle from the address pins. Table data lands one cycle later.
+  // whole cycle from the address pins. Table data lands two cycles later.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_data_q <= '0;
     end else if (access_start & ~apb_pwrite) begin
       read_data_q <= read_value;
-    end else if (table_wait_q) begin
+    end else if (table_data_q) begin
       read_data_q <= table_read_value;
     end
   end
@@ -395,40 +384,43 @@ module pjt_bdt_regs
   // ---------------------------------------------------------------------------
   // Tree table port
   // ---------------------------------------------------------------------------
-  logic                                  table_write;
-  logic [ENGINE_ENTRIES-1:0][NODE_W-1:0] table_rdata;
-  logic [        NODE_W-1:0]             table_write_data;
-  logic [        NODE_W-1:0]             table_read_data;
+  table_req_t                                  table_req_q;
+  logic                                        table_read_start;
+  logic                                        table_write_start;
+  logic       [ENGINE_ENTRIES-1:0][NODE_W-1:0] table_rdata;
+  logic       [        NODE_W-1:0]             table_read_data;
 
-  assign table_write      = write_commit & access_decode_q.tree;
+  assign table_read_start  = access_start & bus_table_read & table_idle;
+  assign table_write_start = write_commit & access_decode_q.tree;
 
-  assign table_write_data = field_mask(table_slot_q.table_sel) & apb_pwdata[NODE_W-1:0];
+  // The request leaves from flops only. A read goes out in the cycle after
+  // its first access cycle and a write in the cycle after it completes, and
+  // the address is held until the next access starts, so the two never meet.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_req_q <= '0;
+    end else begin
+      table_req_q.read  <= table_read_start;
+      table_req_q.write <= table_write_start;
+      if (access_start) begin
+        table_req_q.engine    <= bus_engine;
+        table_req_q.table_sel <= bus_slot.table_sel;
+        table_req_q.row       <= bus_row;
+        table_req_q.index     <= bus_slot.index;
+      end
+      if (table_write_start) begin
+        table_req_q.data <= field_mask(table_req_q.table_sel) & apb_pwdata[NODE_W-1:0];
+      end
+    end
+  end
+
+  assign regs_engine_table_req = table_req_q;
 
   // Padded to a power of two so that the registered engine never leaves the
   // array. Only mapped engines are ever read.
-  assign table_rdata      = (ENGINE_ENTRIES * NODE_W)'(engine_regs_table_rdata);
-  assign table_read_data  = field_mask(table_slot_q.table_sel) & table_rdata[table_engine_q];
-  assign table_read_value = table_read_q ? DATA_W'(table_read_data) : '0;
-
-  // A read is issued from the pins in its first access cycle, a write from
-  // the access registers in the cycle it completes. They never meet.
-  always_comb begin
-    regs_engine_table_req       = '0;
-    regs_engine_table_req.write = table_write;
-    regs_engine_table_req.read  = table_read_issue;
-    if (table_write) begin
-      regs_engine_table_req.engine    = table_engine_q;
-      regs_engine_table_req.table_sel = table_slot_q.table_sel;
-      regs_engine_table_req.row       = table_row_q;
-      regs_engine_table_req.index     = table_slot_q.index;
-      regs_engine_table_req.data      = table_write_data;
-    end else begin
-      regs_engine_table_req.engine    = bus_engine;
-      regs_engine_table_req.table_sel = bus_slot.table_sel;
-      regs_engine_table_req.row       = bus_row;
-      regs_engine_table_req.index     = bus_slot.index;
-    end
-  end
+  assign table_rdata = (ENGINE_ENTRIES * NODE_W)'(engine_regs_table_rdata);
+  assign table_read_data = field_mask(table_req_q.table_sel) & table_rdata[table_req_q.engine];
+  assign table_read_value = table_refused_q ? '0 : DATA_W'(table_read_data);
 
   // ---------------------------------------------------------------------------
   // Control, alignment delay and tree count

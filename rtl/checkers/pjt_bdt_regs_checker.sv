@@ -38,6 +38,7 @@ module pjt_bdt_regs_checker
     input bdt_bank_t  [              1:0]                    regs_bank,
     input logic       [ TREE_COUNT_W-1:0]                    regs_engine_tree_count,
     input table_req_t                                        regs_engine_table_req,
+    input logic       [  NUM_ENGINES-1:0][       NODE_W-1:0] engine_regs_table_rdata,
     input bdt_bank_t                                         shadow,
     input logic                                              table_idle,
     input logic                                              bus_table_read,
@@ -62,6 +63,12 @@ module pjt_bdt_regs_checker
   localparam int unsigned STICKY_W = 3 * NUM_INPUTS;
   localparam int unsigned EVENT_COUNTERS = 2 + DECISIONS;
   localparam int unsigned ERROR_COUNTERS = 1 + 3 * NUM_INPUTS;
+  localparam int unsigned ENGINE_ENTRIES = 2 ** ENGINE_W;
+  localparam int unsigned WORD_LSB = $clog2(DATA_W / 8);
+  localparam int unsigned TREE_WORD_W = TREE_BYTES_LOG2 - WORD_LSB;
+  localparam int unsigned REGION_LSB = ENGINE_BYTES_LOG2 + ENGINE_W;
+  localparam int unsigned REGION_W = BDT_ADDR_W - REGION_LSB;
+  localparam logic [REGION_W-1:0] TREE_REGION = BDT_ADDR_TREE[BDT_ADDR_W-1:REGION_LSB];
 
   logic apb_access;
   logic apb_setup;
@@ -70,6 +77,36 @@ module pjt_bdt_regs_checker
   assign apb_access  = apb_psel & apb_penable;
   assign apb_setup   = apb_psel & ~apb_penable;
   assign apb_waiting = apb_access & ~apb_pready;
+
+  // ---------------------------------------------------------------------------
+  // Tree table address
+  // ---------------------------------------------------------------------------
+  logic [   ENGINE_W-1:0] paddr_engine;
+  logic [      ROW_W-1:0] paddr_row;
+  logic [TREE_WORD_W-1:0] paddr_word;
+  logic [   REGION_W-1:0] paddr_region;
+  logic                   paddr_tree;
+
+  assign paddr_engine = apb_paddr[ENGINE_BYTES_LOG2+:ENGINE_W];
+  assign paddr_row = apb_paddr[TREE_BYTES_LOG2+:ROW_W];
+  assign paddr_word = apb_paddr[WORD_LSB+:TREE_WORD_W];
+  assign paddr_region = apb_paddr[BDT_ADDR_W-1:REGION_LSB];
+  assign paddr_tree = (paddr_region == TREE_REGION) &&
+      (32'(paddr_engine) < NUM_ENGINES) && (32'(paddr_row) < ROWS) &&
+      (32'(paddr_word) != NODES);
+
+  // Word of the request: leaves from word 16, node j of level L at 2^L - 1 + j
+  logic [TREE_WORD_W-1:0] request_word;
+  logic                   request_leaf;
+  logic                   request_index_valid;
+
+  assign request_leaf = regs_engine_table_req.table_sel == TABLE_LEAF;
+  assign request_word = request_leaf ?
+      TREE_WORD_W'(TREE_LEAF_WORD + 32'(regs_engine_table_req.index)) :
+      TREE_WORD_W'((1 << regs_engine_table_req.table_sel) - 1 +
+      32'(regs_engine_table_req.index));
+  assign request_index_valid = request_leaf ||
+      (32'(regs_engine_table_req.index) < (1 << regs_engine_table_req.table_sel));
 
   // ---------------------------------------------------------------------------
   // Counter and sticky views
@@ -102,6 +139,28 @@ module pjt_bdt_regs_checker
   logic      [      STICKY_W-1:0]                    sticky_q;
   logic      [      STICKY_W-1:0]                    sticky_clear_q;
   logic      [      STICKY_W-1:0]                    sticky_set_q;
+  logic                                              access_open_q;
+  logic                                              table_read_due_q;
+  logic                                              table_write_due_q;
+  logic      [      ENGINE_W-1:0]                    read_engine_q;
+  logic                                              read_leaf_q;
+  logic      [        NODE_W-1:0]                    read_entry_q;
+  logic      [ENGINE_ENTRIES-1:0][       NODE_W-1:0] table_rdata;
+  logic                                              access_first;
+
+  // An access cycle is the first of its access unless the cycle before was a
+  // waiting access cycle out of reset. Only the pins are used.
+  assign access_first = apb_access && !access_open_q;
+  assign table_rdata  = (ENGINE_ENTRIES * NODE_W)'(engine_regs_table_rdata);
+
+  always_ff @(posedge clk) begin
+    access_open_q     <= rst_n && apb_waiting;
+    table_read_due_q  <= rst_n && access_first && !apb_pwrite && paddr_tree && table_idle;
+    table_write_due_q <= rst_n && apb_pready && apb_pwrite && !apb_pslverr && paddr_tree;
+    read_engine_q     <= regs_engine_table_req.engine;
+    read_leaf_q       <= request_leaf;
+    read_entry_q      <= table_rdata[read_engine_q] & (read_leaf_q ? NODE_W'({LEAF_W{1'b1}}) : '1);
+  end
 
   always_ff @(posedge clk) begin
     paddr_q        <= apb_paddr;
@@ -170,9 +229,14 @@ module pjt_bdt_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && apb_setup && !bus_table_read |=> !apb_pready ##1 apb_pready);
 
-  a_table_read_two_wait_states :
+  a_table_read_three_wait_states :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && apb_setup && bus_table_read |=> !apb_pready ##1 !apb_pready ##1 apb_pready);
+      rst_n && apb_setup && bus_table_read |=>
+      !apb_pready ##1 !apb_pready ##1 !apb_pready ##1 apb_pready);
+
+  a_table_read_decode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bus_table_read == (paddr_tree && !apb_pwrite));
 
   a_error_read_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -191,13 +255,36 @@ module pjt_bdt_regs_checker
   a_table_read_idle :
   assert property (@(posedge clk) disable iff (!rst_n) regs_engine_table_req.read |-> table_idle);
 
-  a_table_write_completes :
+  // A read leaves in the cycle after its first access cycle, and a write in
+  // the cycle after it completes, both from the address held since then.
+  a_table_read_when_due :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regs_engine_table_req.write |-> apb_pready && apb_pwrite && !apb_pslverr);
+      regs_engine_table_req.read == table_read_due_q);
 
-  a_table_read_first_cycle :
+  a_table_write_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_engine_table_req.write == table_write_due_q);
+
+  a_table_read_in_access :
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_engine_table_req.read |-> apb_waiting && !apb_pwrite && bus_table_read);
+
+  a_table_request_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_engine_table_req.read || regs_engine_table_req.write |->
+      (regs_engine_table_req.engine == paddr_q[ENGINE_BYTES_LOG2+:ENGINE_W]) &&
+      (regs_engine_table_req.row == paddr_q[TREE_BYTES_LOG2+:ROW_W]) &&
+      (request_word == paddr_q[WORD_LSB+:TREE_WORD_W]) && request_index_valid);
+
+  a_table_write_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_engine_table_req.write |-> regs_engine_table_req.data ==
+      (pwdata_q[NODE_W-1:0] & (request_leaf ? NODE_W'({LEAF_W{1'b1}}) : '1)));
+
+  a_table_read_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_pready && !apb_pwrite && !apb_pslverr && paddr_tree |->
+      apb_prdata == DATA_W'(read_entry_q));
 
   a_table_port_mapped :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -289,6 +376,10 @@ module pjt_bdt_regs_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       apb_pslverr && (paddr_q[BDT_ADDR_W-1:BDT_ADDR_W-2] == 2'b01) && !table_idle);
 
+  cov_table_read_after_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      regs_engine_table_req.write ##2 regs_engine_table_req.read);
+
   cov_table_access_at_apply :
   cover property (@(posedge clk) disable iff (!rst_n)
       apb_waiting && bus_table_read && input_regs_apply);
@@ -335,6 +426,7 @@ bind pjt_bdt_regs pjt_bdt_regs_checker #(
     .regs_bank                (regs_bank),
     .regs_engine_tree_count   (regs_engine_tree_count),
     .regs_engine_table_req    (regs_engine_table_req),
+    .engine_regs_table_rdata  (engine_regs_table_rdata),
     .shadow                   (shadow),
     .table_idle               (table_idle),
     .bus_table_read           (bus_table_read),
