@@ -264,3 +264,107 @@ produced the cases in the following table.
      - minor
      - The tagger is also laid out whole.
      - ``make pnr`` (layout ``pjt_tag``)
+
+4 Review of the Classifier Plan
+===============================
+
+The trigger classifier's plan was reviewed against the requirements and the
+jet processor's interface specification, by working cases in ordinary
+operation, at limits, errors and mode changes, and against the budgets. The
+findings and their resolution are listed in the following table. The
+classifier's interface specification is ``bdt_interface.rst``, and its tests
+are the modules ``test_bdt_*`` run by ``bdt.mk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 26 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - An input falls silent after BC 9. Its four slots keep tags 6 to 9
+       with good flags, and in the next orbit crossings 6 to 9 are scored
+       on jets an orbit old, neither EMPTY nor counted.
+     - serious
+     - The read side clears the tag valid bit and the good flag of every
+       slot that it checks, and every flag is cleared at the end of a
+       drain, before the timer can lock again (classifier interface 3.3,
+       4.5).
+     - ``test_bdt_review.test_silent_over_orbit`` (masked and unmasked) and
+       ``test_bdt_errors.test_silent_input`` at every size
+   * - C2
+     - With eight processors tiling eta (offsets 0 to 98), a 6-bit offset
+       stops at 63, so the upper inputs land on the rings of input 4 and the
+       eta features and tie order are wrong on every crossing.
+     - serious
+     - Offsets are 7 bits wide, global eta reaches 127, and an offset
+       above 114 is refused with PSLVERR (interface 6.1, 8.2).
+     - ``test_bdt_review.test_tiled_offsets`` at (8, 8) with offsets 0 to
+       98 and jets on the top rings, and
+       ``test_bdt_config.test_eta_offset_limit``
+   * - C3
+     - An eighth valid beat clears the good flag too late for the check, so
+       a long run is read as good and the crossing is not EMPTY.
+     - minor
+     - The good flag is set only by the low cycle after the seventh beat,
+       and the check comes one cycle after the last read (interface 3.2,
+       3.3, 4.3).
+     - ``test_bdt_review.test_runs_on_latest_input`` (runs of 6, 8 and 14
+       beats on the latest input at the minimum alignment delay) and
+       ``test_bdt_errors.test_framing_errors``
+   * - C4
+     - Reset released in mid-frame: a jet beat is taken as a header, a
+       made-up BC writes a slot, and a framing error is counted on a healthy
+       input.
+     - minor
+     - After reset a receiver waits for a cycle with valid low before it
+       accepts a header (interface 3.2).
+     - ``test_bdt_review.test_reset_at_each_beat`` (reset at each of the
+       seven beat positions, FRAMING_COUNT and FRAMING_STICKY checked) and
+       ``test_bdt_reset.test_reset_mid_traffic``
+   * - C5
+     - If the feature unit's output register doubles as the level-0 copy,
+       the last tree rows of every crossing compare against the next
+       crossing's features.
+     - risk
+     - Every level has its own feature copy, loaded in the cycle before its
+       level takes row 0 and held for 14 cycles, and the output register is
+       separate. The feature checker asserts the hold.
+     - ``test_bdt_review.test_last_rows_fast_features`` (56 trees whose
+       last rows split on features that change every crossing), the random
+       runs, and the engine testbench ``test_engine``
+   * - C6
+     - At eight inputs the six-level sort network does not fit two levels
+       in a clock, and the one-clock top-four merge is a feedback loop of
+       about 1.7 ns.
+     - risk
+     - One compare level per clock above four inputs, a merge built as a
+       parallel compare of the held and incoming jets, and a latency that
+       is constant for each size (interface 9.2).
+     - ``make synth-bdt`` at (4, 4) and (8, 8): neither the network nor
+       the merge loop is among the latest paths
+   * - C7
+     - Software sets the enable shadow and goes on writing the table.
+       Writes up to the apply succeed and crossing 0 runs enabled on a
+       part-new table.
+     - risk
+     - The table is idle only while the enable is clear in the shadow and
+       in both banks, evaluated in the first access cycle (interface 8.5).
+     - ``test_bdt_review.test_table_after_enable`` and
+       ``test_bdt_config.test_table_access_edges`` (writes after the enable,
+       before and in the cycle of the apply, PSLVERR and the table read
+       back)
+   * - C8
+     - A cluster processor at alignment delay 0 and a tag processor at 63
+       arrive 87 cycles apart against a 42-cycle window, so the early input
+       is bad on every crossing.
+     - risk
+     - The specification states the arrival window of the inputs, s(b) - 50
+       to s(b) - 2 for the header, not a limit on the processors' settings
+       (interface 4.4).
+     - ``test_bdt_review.test_window_limits`` (headers at both limits and
+       one cycle past each), ``test_bdt_errors.test_alignment_errors`` and
+       the system test ``test_system``
