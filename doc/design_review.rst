@@ -243,7 +243,8 @@ produced the cases in the following table.
        ``test_counter_clear_at_crc_record`` and
        ``test_counter_clear_at_alignment_record``
    * - 23
-     - With unmasked links idle from reset, storage that was never written
+     - With unmasked links idle from reset, or with a word lost in the first
+       frame that a slot takes after reset, storage that was never written
        is read and its unknown values run through the clustering units until
        the verdict empties the frame. The frames are correct, but the
        arithmetic assertions of the bound checkers fail in four-state
@@ -253,11 +254,14 @@ produced the cases in the following table.
        first ring is invalid or names another crossing, as it does for a
        masked link. The tag is compared in its capture cycle against both
        bunch counters the crossing can carry, so the select behind the read
-       register stays one level deep. Frames are unchanged, because such a
-       link is bad for the crossing (interface 5.1, 10).
-     - ``test_top_idle`` in both builds and from the random start state,
-       with the link checker's ``a_untagged_region_zero`` and
-       ``a_tagged_region_passed``
+       register stays one level deep. On the write side, every word in sync
+       writes its region word, and a lost word writes zero, so a slot with a
+       valid tag holds no word older than its word 0. Frames are unchanged,
+       because such a link is bad for the crossing (interface 3.4, 5.1, 10).
+     - ``test_top_idle`` in both builds and from the random start state
+       (``test_lost_word_after_reset`` for the lost words), with the link
+       checker's ``a_untagged_region_zero`` and ``a_tagged_region_passed``
+       and the receiver checker's ``a_tagged_slot_written``
    * - 24
      - ``pjt_tag.sv`` was in no routed layout, because the tagger has no
        size parameter and its submodule layouts leave out its own logic.

@@ -160,13 +160,15 @@ The buffer is written as follows, in sync only:
 * At word 0, whatever its valid bit, the good flag of the slot is cleared.
   The tag is written from word 0 with its valid bit set when word 0 is
   valid, and its valid bit is cleared when word 0 is lost.
-* Every valid word k writes region word k of the slot.
+* Every word k writes region word k of the slot, with bits [15:0] of the
+  word when it is valid and with zero when it is lost.
 * A word 13 that completes a frame with no lost word and a matching CRC
   sets the good flag.
 
 A write made from a word at the pins in cycle c is seen by a read in cycle
 c + 2 and later. Tags, tag valid bits and good flags are cleared by reset,
-so a slot never written since reset reads as bad.
+so a slot never written since reset reads as bad. Every region word of a
+slot with a valid tag has been written since the word 0 that wrote the tag.
 
 4 Crossing Timer
 ================
@@ -608,9 +610,8 @@ region storage is not reset. A slot that has not been written since reset has
 an invalid tag, so its regions are read as zero (5.1) and its link is bad for
 that crossing. An unmasked link in that state empties the frame. Links that
 are idle from reset therefore yield empty frames, with their bits set in the
-bad-link mask, until each is in sync and delivers whole frames. Note that a
-word lost in the first frame that a slot receives after reset is never
-written, while the tag of that frame is valid. If the link is unmasked, the
-undefined value of that word is read into the clustering of the crossing,
-and the frame is emptied because the good flag is clear. The block has one
-clock domain, so a reset always resets the whole block.
+bad-link mask, until each is in sync and delivers whole frames. Storage
+that has not been written since reset never reaches the clustering, because
+a slot with a valid tag holds only words written since its word 0 (3.4),
+and an untagged slot is read as zero. The block has one clock domain, so a
+reset always resets the whole block.

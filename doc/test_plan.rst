@@ -101,6 +101,7 @@ Lost word 0                                    test_top_review.test_slot_lost_wo
 Lost word 13                                   test_top_links.test_lost_word_13                 cov_lost_word_last
 Incomplete frame                               test_top_links.test_lost_word                    cov_incomplete_frame
 Alignment error                                test_top_links.test_wrong_bunch_counter          cov_align_error
+Unmasked link zeroed by the ring 0 tag check   test_top_idle.test_idle_links_from_reset         cov_untagged_link_zeroed
 Receiver hunting after two mismatches          test_top_links.test_link_slip                    cov_rx_hunt
 Receiver in sync again after hunting           test_top_links.test_link_slip                    cov_rx_relock
 Crossing with every link good                  test_top_random.test_random_clean                cov_verdict_clean

@@ -234,9 +234,13 @@ module pjt_link_rx
   // ---------------------------------------------------------------------------
   logic                     buffer_write;
   logic [BUFFER_ADDR_W-1:0] buffer_write_addr;
+  logic [       HALF_W-1:0] buffer_write_data;
 
-  assign buffer_write = rx_in_sync && in_valid_q;
+  // A lost word writes zero, so every region word under a valid tag has been
+  // written since word 0 and no unknown value from reset reaches the clustering.
+  assign buffer_write = rx_in_sync;
   assign buffer_write_addr = BUFFER_ADDR_W'(slot_q * NUM_RINGS) + BUFFER_ADDR_W'(word_q);
+  assign buffer_write_data = in_valid_q ? in_data_q[HALF_W-1:0] : '0;
 
   pjt_ram #(
       .WIDTH (HALF_W),
@@ -246,7 +250,7 @@ module pjt_link_rx
       .clk    (clk),
       .wr_en  (buffer_write),
       .wr_addr(buffer_write_addr),
-      .wr_data(in_data_q[HALF_W-1:0]),
+      .wr_data(buffer_write_data),
       .rd_en  (timer_rx_read_enable),
       .rd_addr(timer_rx_read_addr),
       .rd_data(rx_read_region_s3)

@@ -236,6 +236,13 @@ module pjt_link_checker
   cover property (@(posedge clk) disable iff (!rst_n) |link_regs_align_error);
 
   // ---------------------------------------------------------------------------
+  // Cover points: ring 0 tag check
+  // ---------------------------------------------------------------------------
+  cov_untagged_link_zeroed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ring_first && (~start_tag_ok & ~ring_link_mask) != '0);
+
+  // ---------------------------------------------------------------------------
   // Cover points: verdict
   // ---------------------------------------------------------------------------
   logic [MASK_W-1:0] masked_bad;

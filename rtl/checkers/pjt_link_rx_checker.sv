@@ -7,24 +7,28 @@
 module pjt_link_rx_checker
   import pjt_pkg::*;
 #(
-    parameter int unsigned NUM_RINGS = RINGS
+    parameter int unsigned NUM_RINGS     = RINGS,
+    parameter int unsigned BUFFER_ADDR_W = $clog2(BUFFER_SLOTS * NUM_RINGS)
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              in_valid_q,
-    input logic                              rx_in_sync,
-    input logic [      RING_W-1:0]           word_q,
-    input logic                              word_last,
-    input logic                              crc_match,
-    input logic                              buffer_write,
-    input logic                              tag_write,
-    input logic                              tag_clear,
-    input logic                              good_set,
-    input logic [BUFFER_SLOTS-1:0][BC_W-1:0] rx_read_tag,
-    input logic [BUFFER_SLOTS-1:0]           rx_read_tag_valid,
-    input logic [BUFFER_SLOTS-1:0]           rx_read_good,
-    input logic                              rx_regs_crc_error,
-    input logic                              rx_regs_incomplete
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               in_valid_q,
+    input logic                               rx_in_sync,
+    input logic [       RING_W-1:0]           word_q,
+    input logic [       SLOT_W-1:0]           slot_q,
+    input logic                               word_last,
+    input logic                               crc_match,
+    input logic                               buffer_write,
+    input logic [BUFFER_ADDR_W-1:0]           buffer_write_addr,
+    input logic [       HALF_W-1:0]           buffer_write_data,
+    input logic                               tag_write,
+    input logic                               tag_clear,
+    input logic                               good_set,
+    input logic [ BUFFER_SLOTS-1:0][BC_W-1:0] rx_read_tag,
+    input logic [ BUFFER_SLOTS-1:0]           rx_read_tag_valid,
+    input logic [ BUFFER_SLOTS-1:0]           rx_read_good,
+    input logic                               rx_regs_crc_error,
+    input logic                               rx_regs_incomplete
 );
 
   localparam logic [RING_W-1:0] WORD_LAST = RING_W'(NUM_RINGS - 1);
@@ -51,10 +55,58 @@ module pjt_link_rx_checker
   ))
   else $error("slot state changed while hunting");
 
+  a_sync_writes_every_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rx_in_sync |-> buffer_write &&
+      buffer_write_addr == BUFFER_ADDR_W'(slot_q * NUM_RINGS + word_q))
+  else $error("word in sync not written to its slot and word");
+
+  a_lost_word_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    buffer_write && !in_valid_q |-> buffer_write_data == '0)
+  else $error("lost word wrote a nonzero region");
+
+  a_write_data_known :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_write |-> !$isunknown(
+      buffer_write_data
+  ))
+  else $error("unknown value written to the buffer");
+
   a_good_needs_crc :
   assert property (@(posedge clk) disable iff (!rst_n)
     good_set |-> word_last && in_valid_q && crc_match)
   else $error("good flag set without a matching CRC");
+
+  // ---------------------------------------------------------------------------
+  // Region words written since word 0
+  // ---------------------------------------------------------------------------
+  localparam logic [NUM_RINGS-1:0] ALL_WORDS = '1;
+
+  logic [BUFFER_SLOTS-1:0][NUM_RINGS-1:0] written_q;
+  logic [   NUM_RINGS-1:0]                words_before;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else if (buffer_write && word_q == '0) begin
+      written_q[slot_q] <= NUM_RINGS'(1);
+    end else if (buffer_write) begin
+      written_q[slot_q][word_q] <= 1'b1;
+    end
+  end
+
+  assign words_before = ALL_WORDS >> (NUM_RINGS - 32'(word_q));
+
+  // The slot being filled is complete only below the current word.
+  for (genvar s = 0; s < BUFFER_SLOTS; s++) begin : g_slot_written
+    a_tagged_slot_written :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rx_read_tag_valid[s] |->
+        (rx_in_sync && slot_q == SLOT_W'(s) ?
+           (written_q[s] & words_before) == words_before :
+           written_q[s] == ALL_WORDS))
+    else $error("slot %0d has a valid tag over a region word not written since word 0", s);
+  end
 
   // ---------------------------------------------------------------------------
   // Framing
@@ -124,16 +176,20 @@ module pjt_link_rx_checker
 endmodule
 
 bind pjt_link_rx pjt_link_rx_checker #(
-    .NUM_RINGS(NUM_RINGS)
+    .NUM_RINGS    (NUM_RINGS),
+    .BUFFER_ADDR_W(BUFFER_ADDR_W)
 ) u_checker (
     .clk               (clk),
     .rst_n             (rst_n),
     .in_valid_q        (in_valid_q),
     .rx_in_sync        (rx_in_sync),
     .word_q            (word_q),
+    .slot_q            (slot_q),
     .word_last         (word_last),
     .crc_match         (crc_match),
     .buffer_write      (buffer_write),
+    .buffer_write_addr (buffer_write_addr),
+    .buffer_write_data (buffer_write_data),
     .tag_write         (tag_write),
     .tag_clear         (tag_clear),
     .good_set          (good_set),

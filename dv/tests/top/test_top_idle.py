@@ -185,3 +185,38 @@ async def test_link_idle_in_sync(dut):
 
     run.checks.append(lambda board: header_errors(board, range(crossings), expect))
     await run_scenario(dut, run)
+
+
+@cocotb.test()
+async def test_lost_word_after_reset(dut):
+    crossings = 20
+    run = idle_scenario(dut, "lost_word_after_reset", crossings, skew=30)
+
+    # Every link sends frame -1 as its first candidate, so frames 0 to 3 are
+    # the first that each slot takes after reset. Link 9 starts at frame 6.
+    late_link = 9
+    first_frame = [-1] * LINKS
+    first_frame[late_link] = 6
+    run.link_start = [run.origin + CROSSING * first_frame[link] - int(run.offsets[link])
+                      for link in range(LINKS)]
+
+    # Lost words under a valid tag, and one lost word 0
+    losses = {(2, 0): [6], (5, 0): [12], (7, 1): [13], (11, 2): [1, 2], (5, 3): [4], (16, 3): [0],
+              (late_link, 8): [9]}
+    for (link, n), words in losses.items():
+        run.lose(link, n, words)
+
+    def expect(n, header):
+        want = sum(1 << link for (link, frame) in losses if frame == n)
+        if n <= first_frame[late_link]:
+            want |= 1 << late_link
+        errors = []
+        if header["bad_mask"] != want:
+            errors.append(f"crossing {n}: bad mask {header['bad_mask']:#x}, expected {want:#x}")
+        if header["empty"] != int(want != 0):
+            errors.append(f"crossing {n}: EMPTY {header['empty']} with bad mask {want:#x}")
+        return errors
+
+    run.checks.append(lambda board: header_errors(board, range(crossings), expect))
+    run.checks.append(full_frames(range(first_frame[late_link] + 3, crossings)))
+    await run_scenario(dut, run)

@@ -104,7 +104,7 @@ make target that measured it.
 | Tag to cluster area ratio | | 2.36 | 2.50 | `make synth` |
 | Worst setup slack at 1,786 ps, slow corner, before placement | +49 ps | +29 ps | 0 | `make synth` |
 | Routed layouts with every net routed, no DRC violation and no negative slack at either corner | 18 of 18 | | all | `make pnr` |
-| Routed netlists proved equal to their RTL | 17 of 18, the cluster block at 4 x 6 without an answer (known issues) | | all | `make pnr` (`pnr-equiv`), and `make pnr-equiv-pjt_link_r14s9` and `make pnr-equiv-pjt_top_cluster_r4s6` for the two layouts with `pjt_link_read.sv` |
+| Routed netlists proved equal to their RTL | 17 of 18, the cluster block at 4 x 6 without an answer (known issues) | | all | `make pnr` (`pnr-equiv`), and `make pnr-equiv-pjt_link_r14s9` and `make pnr-equiv-pjt_top_cluster_r4s6` for the two layouts with `pjt_link_rx.sv` |
 | Synthesized netlist, four orbits of traffic against the model | 44 of 44 frames | 44 of 44 frames | all | `make pnr` (`gate-sim`) |
 | Synthesized netlist from unknown state, control outputs known after reset | yes | yes | yes | `make pnr` (`gate-reset-x`) |
 | Line, branch and cover point coverage, over both builds and the unit testbenches | 324 of 325 lines (99.7 %), 392 of 392 branches, 69 of 69 cover points | | 90 %, every point | `make coverage` |
@@ -140,14 +140,15 @@ the MAC array at 64 MACs. Units that take `TAG_BUILD` (pjt_regs, pjt_out)
 are laid out in each build. Every RTL file of both builds is in at least one
 routed layout. The results of `make pnr` are listed in the following table
 (slack in ps, area of standard cells in um2, cells after routing with taps
-and buffers). The two layouts that contain `pjt_link_read.sv` were measured
-again after the read side began to zero untagged regions, by
-`make pnr-layout-pjt_link_r14s9` and `make pnr-layout-pjt_top_cluster_r4s6`.
+and buffers). The two layouts that contain the link receiver
+(`pjt_link_rx.sv`) were measured again after a lost word began to write zero
+into its region word, by `make pnr-layout-pjt_link_r14s9` and
+`make pnr-layout-pjt_top_cluster_r4s6`.
 
 | Layout | Unit | Build | Size | Cells | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Routed |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| pjt_link_r14s9 | pjt_link | both | 14 x 9 (rings x sectors) | 52,569 | 6,662 | +504 | +777 | +63 | +7 | 0 | yes |
-| pjt_top_cluster_r4s6 | pjt_top | cluster | 4 x 6 (rings x sectors) | 36,804 | 4,685 | +126 | +962 | +48 | +9 | 0 | yes |
+| pjt_link_r14s9 | pjt_link | both | 14 x 9 (rings x sectors) | 53,175 | 6,706 | +583 | +810 | +55 | +7 | 0 | yes |
+| pjt_top_cluster_r4s6 | pjt_top | cluster | 4 x 6 (rings x sectors) | 36,646 | 4,680 | +149 | +969 | +48 | +9 | 0 | yes |
 | pjt_map_r14s9 | pjt_map | tag | 14 x 9 (rings x sectors) | 32,898 | 4,001 | +784 | +1094 | +34 | +8 | 0 | yes |
 | pjt_tag_mac_array_m64 | pjt_tag_mac_array | tag | 64 MACs | 21,333 | 2,348 | +179 | +820 | +29 | +8 | 0 | yes |
 | pjt_regs_tag | pjt_regs | tag | full size | 21,914 | 2,846 | +368 | +951 | +23 | +8 | 0 | yes |
@@ -190,7 +191,6 @@ verification are listed below.
 |---|---|
 | `test_onnx.test_direct_u8s8_bit_exact` fails | The runtime's uint8 by int8 MatMulInteger saturates pair sums at 16 bits on hosts without VNNI. The cross-check feeds activations as two nibble planes, which is exact. |
 | Equivalence of the routed cluster block at 4 rings by 6 sectors has no answer | The checker finds no partner in the RTL for the second flop of the reset synchronizer. With its control rule off it proves the layout equal, so glitches on the reset tree of that layout are not checked. With the synchronizer compared at its pins as a box, its own flops prove equal, but the block runs out of its budget without an answer (`tools/README.rst`). The check is counted as failed. |
-| A word lost in the first frame of a slot after reset | The word is never written while the frame's tag is valid, so an unknown value reaches the clustering of that crossing in four-state simulation and can fail the bound checkers' arithmetic assertions. The frame is emptied, because the good flag is clear (interface 10). No test loses a word in the first frames after reset. |
 | Mutant m15 (tag bank reset value) | Waived as equivalent by argument. A formal proof would span the register file, the timer and two taggers and was not run. |
 | Mutant m25 is killed through the tagger's score output | The kill rests on the score output holding its value between valid pulses, a rule of the unit's interface that the block's ports do not show. |
 | The frame proof is bounded, not a full proof | Depth 96 in the cluster build and 64 in the tag build. Reset is applied only in the first cycle. |
