@@ -108,7 +108,8 @@ Beat    Bits       Field         Use
 1..6    [31:24]    SCORE         Tagger score
 ======  =========  ============  ==================================================
 
-Jet beat k carries jet k of that processor. A jet with ETA above 13 or PHI
+Jet beat k carries jet k of that processor. A jet beat with VALID clear is
+an absent jet whatever its other bits hold. A jet with ETA above 13 or PHI
 above 17, or two valid jets of one frame at the same ETA and PHI, are
 outside the input format, and the features of such a crossing are not
 specified. They never affect framing, the verdict or the timing of the

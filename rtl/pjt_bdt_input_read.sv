@@ -129,7 +129,7 @@ module pjt_bdt_input_read
       if (beat_read_s1) begin
         input_merge_xing_s2 <= timer_read_ctl_s1.xing;
         for (int p = 0; p < NUM_INPUTS; p++) begin
-          input_merge_jet_s2[p] <= jet_zero_s1[p] ? '0 : rx_read_jet[p];
+          input_merge_jet_s2[p] <= (jet_zero_s1[p] || !rx_read_jet[p].valid) ? '0 : rx_read_jet[p];
         end
       end
     end
