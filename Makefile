@@ -15,6 +15,14 @@ CHECK_TAG_F = rtl/checkers_tag.f
 include tools/sim.mk
 include bdt.mk
 
+JOBS ?= $(shell nproc)
+
+# A sub-make joins the jobserver of a parallel parent and starts its own otherwise
+PARALLEL = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(JOBS))
+
+# $(call timed,NAME) prefixes a command that prints the wall and CPU time of NAME
+timed = /usr/bin/time -f "time $(1): %e s wall, %U s user, %S s system"
+
 .PHONY: all lint test elab synth pnr venv sim clean
 all: lint test elab
 
@@ -32,6 +40,8 @@ $(VENV)/.done: dv/requirements.txt
 # ------------------------------------------------------------------------------
 LINT_BUILDS = cluster:0:$(CLUSTER_F) tag:1:$(TAG_F)
 
+# Recipe lines are expanded together before the first runs, so the $(shell
+# date) of the last line holds the start time.
 lint:
 	@for entry in $(LINT_BUILDS); do \
 	  name=$${entry%%:*}; rest=$${entry#*:}; tag=$${rest%%:*}; files=$${rest#*:}; \
@@ -42,6 +52,7 @@ lint:
 	  slang --quiet --top pjt_top -G TAG_BUILD=$$tag -f $$files || exit 1; \
 	done
 	@$(MAKE) --no-print-directory lint-bdt
+	@echo "time lint: $$(( $$(date +%s) - $(shell date +%s) )) s wall"
 
 # ------------------------------------------------------------------------------
 # Elaboration checks of each shipped build
@@ -50,6 +61,7 @@ elab:
 	$(call run_elab,$(CLUSTER_F),TAG_BUILD=0,$(BUILD)/elab/cluster)
 	$(call run_elab,$(TAG_F),TAG_BUILD=1,$(BUILD)/elab/tag)
 	@$(MAKE) --no-print-directory elab-bdt
+	@echo "time elab: $$(( $$(date +%s) - $(shell date +%s) )) s wall"
 
 # ------------------------------------------------------------------------------
 # One cocotb module (for development)
@@ -74,14 +86,16 @@ TAG_FILES  = $(UNIT_PKG) $(filter rtl/pjt_map.sv rtl/pjt_tag%,$(shell grep -v '^
              dv/tests/unit/pjt_tag_tb.sv
 
 TOP_BOTH         = test_top_corners test_top_links test_top_timer test_top_config test_top_review \
-                   test_top_registers test_top_random test_top_random_faults test_top_cover test_top_cover_timing
+                   test_top_registers test_top_random test_top_random_faults test_top_cover test_top_cover_timing \
+                   test_top_idle
 TOP_TAG_ONLY     = test_top_tag test_top_cover_tag
 TOP_CLUSTER_ONLY = test_top_saturation
 TOP_TARGETS      = $(foreach m,$(TOP_BOTH),top-cluster-$(m) top-tag-$(m)) \
                    $(foreach m,$(TOP_TAG_ONLY),top-tag-$(m)) \
                    $(foreach m,$(TOP_CLUSTER_ONLY),top-cluster-$(m))
 
-RANDOM_STATE_TARGETS = random-state-cluster-test_top_links random-state-tag-test_top_links
+RANDOM_STATE_TARGETS = random-state-cluster-test_top_links random-state-tag-test_top_links \
+                       random-state-cluster-test_top_idle random-state-tag-test_top_idle
 
 # The formal harnesses' concurrent properties under random legal stimulus
 FORMAL_SIM_TARGETS = formal-sim-sort formal-sim-out-cluster formal-sim-out-tag
@@ -99,7 +113,13 @@ formal-sim-out-tag: venv
 	$(call run_sv_tb,pjt_out_formal_tb,$(FORMAL_OUT_FILES),TAG_BUILD=1,$(TEST_DIR)/formal_sim_out_tag,$(SEED))
 
 TEST_TARGETS = test-model test-unit-sort test-unit-sort-small test-unit-link test-unit-tag \
-               $(TOP_TARGETS) $(RANDOM_STATE_TARGETS) $(FORMAL_SIM_TARGETS)
+               $(TOP_TARGETS) $(RANDOM_STATE_TARGETS) $(FORMAL_SIM_TARGETS) \
+               $(BDT_TEST_TARGETS) $(BDT_UNIT_TEST_TARGETS)
+
+# Started first, because they set the length of a parallel run
+TEST_FIRST ?= top-tag-test_top_random top-tag-test_top_random_faults top-tag-test_top_cover \
+              top-cluster-test_top_saturation top-tag-test_top_timer top-tag-test_top_tag
+TEST_ORDER  = $(foreach t,$(TEST_FIRST),$(filter $(t),$(TEST_TARGETS))) $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
 
 top-cluster-%: venv
 	$(call run_cocotb,pjt_top,-f $(CLUSTER_F) -f $(CHECK_F),$*,dv/tests/top,TAG_BUILD=0,$(TEST_DIR)/cluster_$*,$(SEED),)
@@ -131,11 +151,9 @@ test-model: venv
 	  -p no:cacheprovider > $(TEST_DIR)/model/pytest.log 2>&1 || true
 	@$(VENV_BIN)/python dv/scripts/check_results.py $(TEST_DIR)/model/results.xml $(TEST_DIR)/model/pytest.log
 
-JOBS ?= $(shell nproc)
-
 test: venv
 	@rm -rf $(TEST_DIR)
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(TEST_TARGETS); \
+	@$(call timed,test) $(MAKE) --no-print-directory -k $(PARALLEL) $(TEST_ORDER); \
 	  $(VENV_BIN)/python dv/scripts/summary.py $(TEST_DIR) $$?
 
 clean:

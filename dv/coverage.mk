@@ -8,7 +8,7 @@ COV_RUN        = $(COV_DIR)/run
 VERILATOR     ?= verilator
 VERILATOR_COV ?= verilator_coverage
 COV_OPT       ?= -O1
-COV_JOBS      ?= $(shell nproc)
+COV_OPT_SLOW  ?= -O0
 COV_KINDS     ?= --coverage-line --coverage-user
 COV_PLUSARGS  ?=
 COV_PLAN       = doc/test_plan.rst
@@ -17,7 +17,9 @@ COV_LINE_MIN   = 90
 COV_BRANCH_MIN = 90
 
 # Optimization is set here so that the C++ compiler never tunes for the host.
-COV_MAKE_OPT  = OPT_FAST=$(COV_OPT) OPT_SLOW=$(COV_OPT) OPT_GLOBAL=$(COV_OPT) CXXFLAGS= CFLAGS=
+# The code that runs once at start-up is not optimized, because at -O1 it takes
+# most of the compile time of a top-level build and saves nothing at run time.
+COV_MAKE_OPT  = OPT_FAST=$(COV_OPT) OPT_SLOW=$(COV_OPT_SLOW) OPT_GLOBAL=$(COV_OPT) CXXFLAGS= CFLAGS=
 
 COV_FLAGS     = $(COV_KINDS) --assert --timescale 1ns/1ps \
                 -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT
@@ -33,7 +35,11 @@ COV_MAKEFILE ?= $(firstword $(MAKEFILE_LIST))
 # ------------------------------------------------------------------------------
 # Builds and runs
 # ------------------------------------------------------------------------------
-COV_BUILDS = cluster tag unit_sort unit_sort_small unit_link unit_tag
+# Another make include adds its own builds and runs with +=, before or after
+# this file, and gives COV_TOP_, COV_FILES_, COV_PARAMS_ and COV_PATH_ of each
+# build. COV_PATH_ defaults to dv/tests/unit for unit_ builds and to
+# dv/tests/top otherwise.
+COV_BUILDS += cluster tag unit_sort unit_sort_small unit_link unit_tag
 
 COV_TOP_cluster            = pjt_top
 COV_FILES_cluster          = -f $(CLUSTER_F) -f $(CHECK_F)
@@ -55,11 +61,18 @@ COV_FILES_unit_tag         = $(TAG_FILES)
 COV_PARAMS_unit_tag        =
 
 # Runs as BUILD.MODULE, each into its own coverage file
-COV_RUNS = $(foreach m,$(TOP_TAG_ONLY) $(TOP_BOTH),tag.$(m)) \
-           $(foreach m,$(TOP_BOTH) $(TOP_CLUSTER_ONLY),cluster.$(m)) \
-           unit_sort.test_sort unit_sort_small.test_sort unit_link.test_link unit_tag.test_tag
+COV_RUNS += $(foreach m,$(TOP_TAG_ONLY) $(TOP_BOTH),tag.$(m)) \
+            $(foreach m,$(TOP_BOTH) $(TOP_CLUSTER_ONLY),cluster.$(m)) \
+            unit_sort.test_sort unit_sort_small.test_sort unit_link.test_link unit_tag.test_tag
 
-.PHONY: coverage
+# Started first, because they set the length of a parallel run
+COV_BUILD_FIRST ?= tag cluster unit_tag unit_link
+COV_FIRST       ?= tag.test_top_random tag.test_top_random_faults cluster.test_top_saturation \
+                   cluster.test_top_random cluster.test_top_random_faults tag.test_top_cover
+COV_BUILD_ORDER  = $(foreach b,$(COV_BUILD_FIRST),$(filter $(b),$(COV_BUILDS))) $(filter-out $(COV_BUILD_FIRST),$(COV_BUILDS))
+COV_ORDER        = $(foreach r,$(COV_FIRST),$(filter $(r),$(COV_RUNS))) $(filter-out $(COV_FIRST),$(COV_RUNS))
+
+.PHONY: coverage coverage-report
 
 # ------------------------------------------------------------------------------
 # Build of one design with coverage counters
@@ -75,12 +88,17 @@ cov-build-%: venv
 	  > $(COV_OBJ)/$*/compile.log 2>&1 || { tail -40 $(COV_OBJ)/$*/compile.log; exit 1; }
 
 # ------------------------------------------------------------------------------
+# Runs of one build, started as soon as that build is done
+# ------------------------------------------------------------------------------
+cov-runs-%: cov-build-%
+	@$(MAKE) -f $(COV_MAKEFILE) --no-print-directory -k $(addprefix cov-run-,$(filter $*.%,$(COV_ORDER)))
+
+# ------------------------------------------------------------------------------
 # One cocotb module on its build, failing on a crash or a failed test
 # ------------------------------------------------------------------------------
-$(foreach b,$(COV_BUILDS),$(eval cov-run-$(b).%: COV_BUILD = $(b)))
-$(foreach b,$(COV_BUILDS),$(eval cov-run-$(b).%: COV_TOP = $(COV_TOP_$(b))))
-cov-run-unit_%: COV_PATH = dv/tests/unit
-COV_PATH ?= dv/tests/top
+COV_BUILD = $(firstword $(subst ., ,$*))
+COV_TOP   = $(COV_TOP_$(COV_BUILD))
+COV_PATH  = $(or $(COV_PATH_$(COV_BUILD)),$(if $(filter unit_%,$(COV_BUILD)),dv/tests/unit,dv/tests/top))
 
 cov-run-%:
 	@mkdir -p $(COV_RUN)/$*
@@ -103,12 +121,12 @@ cov-run-%:
 # Every build and run, merge, annotated sources and summary
 # ------------------------------------------------------------------------------
 coverage: venv
+	@$(call timed,coverage) $(MAKE) -f $(COV_MAKEFILE) --no-print-directory coverage-report
+
+coverage-report:
 	@rm -rf $(COV_RUN) $(COV_DIR)/annotated $(COV_DIR)/merged.dat $(COV_DIR)/merged.info
-	@start=$$(date +%s); \
-	  $(MAKE) -f $(COV_MAKEFILE) --no-print-directory -k -j $(COV_JOBS) $(addprefix cov-build-,$(COV_BUILDS)) || exit 1; \
-	  built=$$(date +%s); \
-	  $(MAKE) -f $(COV_MAKEFILE) --no-print-directory -k -j $(COV_JOBS) $(addprefix cov-run-,$(COV_RUNS)); status=$$?; \
-	  ran=$$(date +%s); \
+	@$(MAKE) -f $(COV_MAKEFILE) --no-print-directory -k $(PARALLEL) $(addprefix cov-runs-,$(COV_BUILD_ORDER)); \
+	  status=$$?; \
 	  $(VENV_BIN)/python dv/scripts/summary.py $(COV_RUN) $$status || status=1; \
 	  dats=$$(ls $(COV_RUN)/*/coverage.dat 2>/dev/null); \
 	  [ -n "$$dats" ] || { echo "no coverage files"; exit 1; }; \
@@ -119,5 +137,4 @@ coverage: venv
 	  $(VENV_BIN)/python dv/scripts/coverage_summary.py $(COV_DIR) dv/coverage_exclusions.txt \
 	    --plan $(COV_PLAN) --checkers '$(COV_CHECKERS)' \
 	    --line-min $(COV_LINE_MIN) --branch-min $(COV_BRANCH_MIN) || status=1; \
-	  echo "coverage builds $$(( built - start )) s, runs $$(( ran - built )) s, in all $$(( $$(date +%s) - start )) s"; \
 	  exit $$status

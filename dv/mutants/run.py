@@ -4,18 +4,21 @@
 # =============================================================================
 """Apply each mutant to a copy of the RTL and run the test that should catch it.
 
-Every test first runs once on an unmutated copy. A mutant counts as killed only
+Every test also runs once on an unmutated copy. A mutant counts as killed only
 when its test passes unmutated and fails on the mutant after the design has
 built. Build errors and wall-clock time-outs are reported, never counted.
+
+Make runs the rows side by side: --list names them, --run runs one into its own
+folder and --report judges them all together.
 """
 import argparse
+import json
 import os
 import shutil
 import signal
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -135,8 +138,7 @@ def first_error(work: Path) -> str:
     return ""
 
 
-def run_one(row: dict, seed: str, timeout: float) -> dict:
-    work = ROOT / "build" / "mutants" / row["id"]
+def run_one(row: dict, work: Path, seed: str, timeout: float) -> dict:
     copy = copy_rtl(work)
     if not row["id"].startswith("base_"):
         reason = apply(copy, row)
@@ -169,7 +171,7 @@ def run_one(row: dict, seed: str, timeout: float) -> dict:
 def write_report(path: Path, results: list[dict], baselines: dict, waivers: dict, proofs: dict,
                  excluded: list[str]) -> int:
     lines = ["# Mutation run", ""]
-    lines.append("Each test ran once unmutated before its mutants.")
+    lines.append("Each test also ran once unmutated.")
     lines.append("")
     lines.append("| Test | Unmutated | Seconds |")
     lines.append("|------|-----------|---------|")
@@ -210,59 +212,113 @@ def write_report(path: Path, results: list[dict], baselines: dict, waivers: dict
     return 1 if failing else 0
 
 
+# -----------------------------------------------------------------------------
+# Selection
+# -----------------------------------------------------------------------------
+def select(units: str, ids: str, first: str) -> tuple[list[dict], list[str], dict]:
+    """Return the selected rows, the ids left out and the unmutated runs by id.
+
+    Rows of the tests named in first come first, in that order, each test's
+    unmutated run ahead of its mutants.
+    """
+    rows = read_tsv(TABLE)
+    unit_set, id_set = set(units.split()), set(ids.split())
+    selected = [row for row in rows if (not unit_set or row["unit"] in unit_set) and (not id_set or row["id"] in id_set)]
+    excluded = [row["id"] for row in rows if row not in selected]
+    bases = {}
+    for row in selected:
+        name = f"base_{row['module']}"
+        if name in bases and bases[name]["target"] != row["target"]:
+            raise SystemExit(f"{row['module']} runs under two targets, {bases[name]['target']} and {row['target']}")
+        bases[name] = {"id": name, "target": row["target"], "module": row["module"]}
+    rank = {module: index for index, module in enumerate(first.split())}
+    selected.sort(key=lambda row: rank.get(row["module"], len(rank)))
+    return selected, excluded, bases
+
+
+def result_path(build: Path, name: str) -> Path:
+    return build / "mutants" / name / "result.json"
+
+
 def main() -> int:
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--units", default=os.environ.get("MUTANT_UNITS", ""),
-                        help="run only the rows of these units (space separated)")
-    parser.add_argument("--ids", default="", help="run only these rows (space separated)")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    action = parser.add_mutually_exclusive_group(required=True)
+    action.add_argument("--list", action="store_true", help="print the ids of the selected runs, unmutated ones first")
+    action.add_argument("--run", metavar="ID", help="run one row, or the unmutated test base_MODULE")
+    action.add_argument("--report", action="store_true", help="judge the results of the selected rows")
+    parser.add_argument("--units", default="", help="only the rows of these units (space separated)")
+    parser.add_argument("--ids", default="", help="only these rows (space separated)")
+    parser.add_argument("--first", default="", help="test modules whose rows are listed first (space separated)")
+    parser.add_argument("--build", default="build", help="build folder, relative to the project")
+    parser.add_argument("--proofs", default="", help="folder of the equivalence proofs of proofs.tsv")
     parser.add_argument("--timeout", type=float, default=900.0, help="wall-clock limit of one test run, s")
     parser.add_argument("--seed", default="1")
     arguments = parser.parse_args()
 
-    rows = read_tsv(TABLE)
-    if not rows:
+    build = ROOT / arguments.build
+    if not read_tsv(TABLE):
         print(f"{TABLE} has no rows")
         return 1
-    waivers = {row["id"]: row["reason"] for row in read_tsv(WAIVERS)}
-    if len(waivers) > MAX_WAIVERS:
-        print(f"{WAIVERS.name} holds {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
-        return 1
-    # The proofs themselves run in the mutant-proofs target, which this run follows
-    proofs = {row["id"]: f"{row['proof']}: {row['reason']}" for row in read_tsv(PROOFS)}
-    units = set(arguments.units.split())
-    ids = set(arguments.ids.split())
-    selected = [row for row in rows if (not units or row["unit"] in units) and (not ids or row["id"] in ids)]
-    excluded = [row["id"] for row in rows if row not in selected]
+    selected, excluded, bases = select(arguments.units, arguments.ids, arguments.first)
     if not selected:
         print("no row selected")
         return 1
 
-    tests = sorted({(row["target"], row["module"]) for row in selected})
-    base_rows = [{"id": "base", "target": target, "module": module} for target, module in tests]
-    with ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        base_results = []
-        for base in base_rows:
-            name = f"base_{base['module']}"
-            base_results.append(pool.submit(run_one, dict(base, id=name), arguments.seed, arguments.timeout))
-        baselines = {}
-        for base, future in zip(base_rows, base_results):
-            baselines[(base["target"], base["module"])] = future.result()
-            print(f"unmutated {base['module']}: {'passes' if future.result()['result'] == 'survived' else 'FAILS'}")
-        runnable = [row for row in selected if baselines[(row["target"], row["module"])]["result"] == "survived"]
-        futures = {row["id"]: pool.submit(run_one, row, arguments.seed, arguments.timeout) for row in runnable}
-        results = []
+    if arguments.list:
+        order = []
         for row in selected:
-            if row["id"] in futures:
-                result = futures[row["id"]].result()
-            else:
-                result = dict(row, result="test fails unmutated", seconds=0.0, note="")
-            print(f"{row['id']}  {row['unit']:7} {row['module']:17} {result['result']}")
-            results.append(result)
+            base = f"base_{row['module']}"
+            order += [name for name in (base, row["id"]) if name not in order]
+        print(" ".join(order))
+        return 0
 
-    report = ROOT / "build" / "mutants" / "report.md"
+    if arguments.run:
+        rows = {row["id"]: row for row in selected} | bases
+        if arguments.run not in rows:
+            print(f"{arguments.run}: not a selected row")
+            return 1
+        row = rows[arguments.run]
+        work = build / "mutants" / row["id"]
+        result = run_one(row, work, arguments.seed, arguments.timeout)
+        result_path(build, row["id"]).write_text(json.dumps(result) + "\n")
+        print(f"mutant run {row['id']}: {result['result']} ({result['seconds']:.0f} s)")
+        return 0
+
+    waivers = {row["id"]: row["reason"] for row in read_tsv(WAIVERS)}
+    if len(waivers) > MAX_WAIVERS:
+        print(f"{WAIVERS.name} holds {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+        return 1
+
+    # A survivor counts as proved equivalent only when every task of its proof passed
+    proofs = {}
+    for row in read_tsv(PROOFS):
+        folder = Path(arguments.proofs)
+        statuses = list(folder.glob(f"{row['id']}/status")) + list(folder.glob(f"{row['id']}_*/status"))
+        if statuses and all(path.read_text().startswith("PASS") for path in statuses):
+            proofs[row["id"]] = f"{row['proof']}: {row['reason']}"
+
+    def load(name: str) -> dict | None:
+        path = result_path(build, name)
+        return json.loads(path.read_text()) if path.is_file() else None
+
+    baselines = {}
+    for name, base in sorted(bases.items()):
+        baselines[(base["target"], base["module"])] = load(name) or dict(base, result="no result", seconds=0.0)
+        passes = baselines[(base["target"], base["module"])]["result"] == "survived"
+        print(f"unmutated {base['module']}: {'passes' if passes else 'FAILS'}")
+    results = []
+    for row in sorted(selected, key=lambda row: row["id"]):
+        if baselines[(row["target"], row["module"])]["result"] != "survived":
+            result = dict(row, result="test fails unmutated", seconds=0.0, note="")
+        else:
+            result = load(row["id"]) or dict(row, result="no result", seconds=0.0, note="the run left no verdict")
+        print(f"{row['id']}  {row['unit']:7} {row['module']:17} {result['result']}")
+        results.append(result)
+
+    report = build / "mutants" / "report.md"
+    report.parent.mkdir(parents=True, exist_ok=True)
     status = write_report(report, results, baselines, waivers, proofs, excluded)
-    print(f"report: {report.relative_to(ROOT)}")
+    print(f"report: {os.path.relpath(report, ROOT)}")
     return status
 
 
