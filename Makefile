@@ -114,7 +114,7 @@ formal-sim-out-tag: venv
 
 TEST_TARGETS = test-model test-unit-sort test-unit-sort-small test-unit-link test-unit-tag \
                $(TOP_TARGETS) $(RANDOM_STATE_TARGETS) $(FORMAL_SIM_TARGETS) \
-               $(BDT_TEST_TARGETS) $(BDT_UNIT_TEST_TARGETS)
+               $(BDT_TEST_TARGETS) $(BDT_UNIT_TEST_TARGETS) $(BDT_FORMAL_SIM_TARGETS)
 
 # Started first, because they set the length of a parallel run
 TEST_FIRST ?= top-tag-test_top_random top-tag-test_top_random_faults top-tag-test_top_cover \
@@ -165,6 +165,7 @@ clean:
 include tools/synth.mk
 include tools/pnr.mk
 include tools/gates.mk
+include tools/equiv_box.mk
 
 # ------------------------------------------------------------------------------
 # Coverage, formal proofs, mutants

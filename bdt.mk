@@ -8,6 +8,7 @@ BDT_TOP     = pjt_bdt_top
 
 include dv/bdt_unit.mk
 include dv/system.mk
+include formal/bdt_formal.mk
 
 # Supported sizes as NAME:NUM_INPUTS:NUM_ENGINES
 BDT_SIZES = default:4:4 small:2:1 large:8:8

@@ -11,7 +11,8 @@ FORMAL_PROOFS  ?= $(sort $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby))))
 # a timeout, an error or an undecided result fails the target. A proof that
 # assumes the lemmas of other files never runs without them, as listed below
 # (proof:lemma).
-FORMAL_LEMMAS = sort_merge:sort_network sort_merge:sort_merge_step sort_reference:sort_insert
+FORMAL_LEMMAS = sort_merge:sort_network sort_merge:sort_merge_step sort_reference:sort_insert \
+                bdt_merge:bdt_merge_network bdt_merge:bdt_merge_step bdt_merge_reference:bdt_merge_insert
 
 # Listed on first use and kept, because each file costs a prover start
 FORMAL_TASK_LIST = $(foreach name,$(FORMAL_PROOFS), \
@@ -19,7 +20,8 @@ FORMAL_TASK_LIST = $(foreach name,$(FORMAL_PROOFS), \
 FORMAL_TASKS     = $(eval FORMAL_TASKS := $(FORMAL_TASK_LIST))$(FORMAL_TASKS)
 
 # Started first, because they set the length of a parallel run
-FORMAL_FIRST ?= out_frames.cluster_bmc out_frames.tag_bmc sort_insert.default sort_reference.default
+FORMAL_FIRST ?= out_frames.cluster_bmc out_frames.tag_bmc bdt_merge_insert.default bdt_merge_reference.default \
+                bdt_beats.default sort_insert.default sort_reference.default
 FORMAL_ORDER  = $(foreach t,$(FORMAL_FIRST),$(filter $(t),$(FORMAL_TASKS))) $(filter-out $(FORMAL_FIRST),$(FORMAL_TASKS))
 
 .PHONY: formal
