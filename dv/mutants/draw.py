@@ -25,13 +25,23 @@ SEED = b"pjt mutants draw 1"
 RANDOM_BYTES = 1 << 16
 
 TOTAL = 30
-EXCLUDED = {"pjt_pkg.sv", "pjt_top.sv"}
+EXCLUDED = {"pjt_pkg.sv", "pjt_top.sv", "pjt_bdt_pkg.sv", "pjt_bdt_top.sv", "pjt_bdt_mass_table.sv"}
+
+# Files of the classifier; every other file belongs to the jet processor
+CLASSIFIER_PREFIX = "pjt_bdt_"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "class", "target", "module"]
 
 # -----------------------------------------------------------------------------
 # Units and the test that should catch a fault in each file
 # -----------------------------------------------------------------------------
 UNIT_PREFIXES = [
+    ("pjt_bdt_input", "bdt_input"),
+    ("pjt_bdt_merge", "bdt_merge"),
+    ("pjt_bdt_feature", "bdt_feature"),
+    ("pjt_bdt_engine", "bdt_engine"),
+    ("pjt_bdt_score", "bdt_score"),
+    ("pjt_bdt_out", "bdt_out"),
+    ("pjt_bdt_regs", "bdt_regs"),
     ("pjt_link", "link"),
     ("pjt_regs", "regs"),
     ("pjt_pileup", "pileup"),
@@ -59,6 +69,13 @@ UNIT_TEST = {
     "window": ("sim", "test_top_corners"),
     "seed": ("sim", "test_top_corners"),
     "out": ("sim", "test_top_corners"),
+    "bdt_input": ("bdt-top-errors-default", "test_bdt_errors"),
+    "bdt_merge": ("bdt-top-random-default", "test_bdt_random"),
+    "bdt_feature": ("bdt-top-random-default", "test_bdt_random"),
+    "bdt_engine": ("bdt-unit-engine", "test_engine"),
+    "bdt_score": ("bdt-top-random-default", "test_bdt_random"),
+    "bdt_out": ("bdt-top-random-default", "test_bdt_random"),
+    "bdt_regs": ("bdt-top-registers-default", "test_bdt_registers"),
 }
 
 FILE_TEST = {
@@ -406,10 +423,12 @@ def shuf_starts(count: int) -> list[int]:
     return [int(value) for value in result.stdout.split()]
 
 
-def candidates() -> dict[str, dict]:
+def candidates(block: str) -> dict[str, dict]:
     pool = {}
     for path in sorted(RTL.glob("pjt_*.sv")):
         if path.name in EXCLUDED:
+            continue
+        if path.name.startswith(CLASSIFIER_PREFIX) != (block == "classifier"):
             continue
         for number, code, line_class in logic_lines(path):
             key = f"{path.name}:{number}"
@@ -475,10 +494,12 @@ def main() -> int:
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--add", type=int, default=0, help="append this many rows to the table")
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
+    parser.add_argument("--block", choices=("jet", "classifier"), default="jet",
+                        help="draw from the lines of this block; the classifier's rows take unit quotas")
     arguments = parser.parse_args()
 
     make_random_source()
-    pool = candidates()
+    pool = candidates(arguments.block)
     if arguments.list:
         for key, entry in pool.items():
             print(f"{key}\t{entry['unit']}\t{entry['class']}\t{entry['old']}")
@@ -494,7 +515,7 @@ def main() -> int:
     taken = {f"{Path(row['file']).name}:{row['line']}" for row in existing}
     count = arguments.add or TOTAL
     class_left = {"control": count // 2, "data": count - count // 2}
-    unit_left = None if arguments.add else quotas(pool, count)
+    unit_left = None if arguments.add and arguments.block == "jet" else quotas(pool, count)
     rows = walk(pool, order, starts, unit_left, class_left, taken)
     if len(rows) != count:
         print(f"drew {len(rows)} of {count} rows; quotas left {unit_left} {class_left}")
