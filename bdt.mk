@@ -7,6 +7,7 @@ BDT_CHECK_F = rtl/checkers_bdt.f
 BDT_TOP     = pjt_bdt_top
 
 include dv/bdt_unit.mk
+include dv/bdt_coverage.mk
 include dv/system.mk
 include formal/bdt_formal.mk
 
@@ -41,7 +42,8 @@ comma := ,
 BDT_TOP_THEMES = random:default,small,large throughput:default errors:default,small,large \
                  jets:default,small,large registers:default,small,large reset:default,small \
                  random_state:default ensemble:default,large config:default,small,large \
-                 values:default,small,large review:default,small,large timer:default,small,large
+                 values:default,small,large review:default,small,large timer:default,small,large \
+                 cover:default,small,large
 
 BDT_TEST_TARGETS = $(foreach entry,$(BDT_TOP_THEMES),\
                      $(foreach size,$(subst $(comma), ,$(lastword $(subst :, ,$(entry)))),\

@@ -207,3 +207,230 @@ cover point named here must exist in a checker.
 
 The run writes its results, with the count of every cover point and the
 feature of each one left unhit, to ``summary.md`` in its coverage folder.
+
+5 Trigger Classifier
+====================
+
+The trigger classifier (``pjt_bdt_top``) is verified with cocotb tests that
+plan every input beat, marker and APB access of a run to the cycle. Each
+decision beat and APB response is compared with the transaction-level model
+of the classifier, and most tests add checks of their own on beat fields,
+latency and register values. The tree engines also have a testbench of their
+own, which compares the engine sums with a Python reference. Every build
+binds the checkers listed in ``rtl/checkers_bdt.f``, which include the
+crossing timer checker of the jet processor.
+
+5.1 Test Modules
+----------------
+
+The test modules are listed in the following table. The default size is
+four inputs and four engines, the small size two inputs and one engine, and
+the large size eight inputs and eight engines.
+
+=====================  =====================  ===============================================
+Module                 Sizes                  Scope
+=====================  =====================  ===============================================
+test_bdt_random        default, small, large  Random jets on skewed inputs, shadow writes
+test_bdt_throughput    default                2,000 crossings back to back, full ensemble
+test_bdt_errors        default, small, large  Framing, alignment, upstream-empty, orbit errors
+test_bdt_jets          default, small, large  Sort ties across inputs, few jets
+test_bdt_registers     default, small, large  Access rules, table rule, TREE_COUNT
+test_bdt_reset         default, small         Reset in traffic, accesses around reset
+test_bdt_random_state  default                Traffic from a random start state
+test_bdt_ensemble      default, large         Trained ensemble, table read-back
+test_bdt_config        default, small, large  Shadow registers, applies, enable switches
+test_bdt_values        default, small, large  Thresholds, saturation, sparse crossings, ties
+test_bdt_review        default, small, large  Directed cases at the edges of framing and timing
+test_bdt_timer         default, small, large  Resync, alignment delay limits, orbit errors
+test_bdt_cover         default, small, large  Directed cases for the cover points
+test_engine            engine testbench       Tree engines at one, four and eight engines
+=====================  =====================  ===============================================
+
+5.2 Framing and Buffer
+----------------------
+
+The framing and buffer cases are covered as in the following table. A run
+is a frame when it has seven beats and its VALID bits agree with JET_COUNT.
+
+=========================================  =======================================  =======================
+Feature                                    Test                                     Cover point
+=========================================  =======================================  =======================
+Frame of seven beats                       test_bdt_random.test_random_skewed       cov_good_frame
+Frames one idle cycle apart                test_bdt_cover.test_register_meetings    cov_back_to_back_frames
+Run of 1 to 6 beats                        test_bdt_errors.test_framing_errors      cov_short_run
+Run of 8 or more beats                     test_bdt_errors.test_framing_errors      cov_overrun
+VALID bits not a prefix or not JET_COUNT   test_bdt_errors.test_framing_errors      cov_bad_valid_bits
+Framing error recorded                     test_bdt_errors.test_framing_errors      cov_framing_error
+Run cut by reset not counted               test_bdt_review.test_reset_at_each_beat  none
+Header write meeting the read-side clear   test_bdt_review.test_window_limits       cov_header_meets_clear
+Good flag set meeting the read-side clear  test_bdt_review.test_window_limits       cov_good_meets_clear
+Slots cleared at the end of a drain        test_bdt_timer.test_resync_drain_relock  cov_flush
+Header lost in the cycle after a drain     test_bdt_timer.test_resync_drain_relock  cov_flush_drops_header
+=========================================  =======================================  =======================
+
+5.3 Crossing Timer
+------------------
+
+The lock, marker, resync and apply cases are covered as in the following
+table. The timer is the one of the jet processor, and its cover points are
+counted here over the classifier runs only.
+
+=============================================  ========================================  =================================
+Feature                                        Test                                      Cover point
+=============================================  ========================================  =================================
+Marker locking the timer                       test_bdt_timer.test_alignment_delay_zero  cov_marker_lock
+Lock pending for the alignment delay           test_bdt_timer.test_alignment_delay_max   cov_lock_pending
+Alignment delay 0, 1 to 31, 32 to 62 and 63    test_bdt_timer.test_alignment_delay_zero  cg_align_delay
+                                               test_bdt_random.test_random_masked_input
+                                               test_bdt_random.test_random_skewed
+                                               test_bdt_cover.test_resync_in_each_state
+Alignment delay 255                            test_bdt_timer.test_alignment_delay_max   none
+Crossing 0 with the orbit-start flag           test_bdt_timer.test_orbit_errors_phase    cov_orbit_start
+Marker accepted while locked                   test_bdt_timer.test_long_random_run       cov_marker_accept
+Accepted marker pending                        test_bdt_timer.test_orbit_error_pending   cov_accept_pending
+Marker ignored during a drain                  test_bdt_timer.test_resync_drain_relock   cov_marker_while_draining
+Orbit error, marker off phase                  test_bdt_timer.test_orbit_errors_phase    cov_orbit_error_off_phase
+Orbit error, orbit not a multiple of 4         test_bdt_errors.test_orbit_errors         cov_orbit_error_not_multiple_of_4
+Orbit error, orbit under 8 crossings           test_bdt_timer.test_orbit_errors_phase    cov_orbit_error_short_orbit
+Orbit error, marker while a lock is pending    test_bdt_timer.test_orbit_errors_phase    cov_orbit_error_lock_pending
+Orbit error, marker while a marker is pending  test_bdt_timer.test_orbit_error_pending   cov_orbit_error_accept_pending
+Resync while unlocked                          test_bdt_cover.test_resync_in_each_state  cov_resync_unlocked
+Resync while a lock is pending                 test_bdt_cover.test_resync_in_each_state  cov_resync_lock_pending
+Resync while locked                            test_bdt_cover.test_resync_in_each_state  cov_resync_locked
+Resync while an accepted marker is pending     test_bdt_timer.test_resync_drain_relock   cov_resync_accept_pending
+Resync while a crossing is read                test_bdt_cover.test_resync_in_each_state  cov_resync_mid_crossing
+Resync during a drain                          test_bdt_cover.test_resync_in_each_state  cov_resync_draining
+Resync in the cycle of a marker                test_bdt_timer.test_resync_drain_relock   cov_resync_meets_marker
+Apply at an orbit start                        test_bdt_config.test_shadow_apply_edges   cov_apply
+Apply held by APPLY_HOLD                       test_bdt_config.test_shadow_apply_edges   cov_apply_held
+=============================================  ========================================  =================================
+
+5.4 Read Side and Verdict
+-------------------------
+
+The slot checks, the verdict and the error records are covered as in the
+following table. Points kept per input count when any input reaches them.
+
+========================================  ========================================  ====================
+Feature                                   Test                                      Cover point
+========================================  ========================================  ====================
+Crossing with every input good            test_bdt_random.test_random_skewed        cov_all_good
+Bad unmasked input, crossing EMPTY        test_bdt_errors.test_silent_input         cov_empty
+Unmasked input read as absent             test_bdt_errors.test_silent_input         cov_zeroed_unmasked
+Input good again after a bad crossing     test_bdt_errors.test_silent_input         cov_good_after_bad
+Only masked inputs bad                    test_bdt_errors.test_masked_input_errors  cov_bad_only_masked
+Alignment error recorded                  test_bdt_errors.test_alignment_errors     cov_align_error
+Header after s(b) - 2                     test_bdt_review.test_window_limits        cov_late_header
+Slot overwritten before the second check  test_bdt_review.test_window_limits        cov_overwritten_slot
+Headers at s(b) - 50 and s(b) - 2         test_bdt_review.test_window_limits        none
+Upstream-empty frame recorded             test_bdt_errors.test_upstream_empty       cov_upstream_empty
+Input bad from a framing error            test_bdt_errors.test_framing_errors       cov_framing_bad
+========================================  ========================================  ====================
+
+5.5 Merge and Features
+----------------------
+
+The merge and feature cases are covered as in the following table. Jets 1
+to 4 are the leading jets of the crossing over all inputs.
+
+=======================================  =========================================  ====================
+Feature                                  Test                                       Cover point
+=======================================  =========================================  ====================
+Running top four beaten by a later beat  test_bdt_throughput.test_throughput        cov_full_list_beaten
+Jets 1 and 2 at equal ET                 test_bdt_jets.test_ties_across_inputs      cov_equal_et
+Ties at one ET and global position       test_bdt_values.test_ties_at_one_position  none
+One to three jets                        test_bdt_jets.test_few_jets                cov_fewer_than_four
+No jet                                   test_bdt_values.test_few_and_no_jets       cov_no_jets
+ETA_OFFSET of 114 and global eta 127     test_bdt_values.test_eta_ring_limits       none
+Jets 1 and 2 across the phi wrap         test_bdt_random.test_random_skewed         cov_phi_wrap
+HT saturated                             test_bdt_values.test_saturated_features    cov_ht_saturated
+MHT saturated                            test_bdt_values.test_saturated_features    cov_mht_saturated
+Mass feature saturated                   test_bdt_values.test_saturated_features    cov_mass_saturated
+Jets with PHI above 17                   test_bdt_cover.test_phi_outside_format     none
+=======================================  =========================================  ====================
+
+5.6 Tree Ensemble and Score
+---------------------------
+
+The engine and score cases are covered as in the following table. An
+engine row is live when its tree is below TREE_COUNT.
+
+=========================================  ============================================  ======================
+Feature                                    Test                                          Cover point
+=========================================  ============================================  ======================
+Tree table write                           test_bdt_registers.test_register_readback     cov_table_write
+Tree table read                            test_bdt_ensemble.test_table_read_back        cov_table_read
+Table write while disabled crossings walk  test_bdt_registers.test_table_idle_rule       cov_write_during_walk
+Crossings back to back in the engines      test_bdt_throughput.test_throughput           cov_back_to_back
+Engine with its last rows not live         test_bdt_registers.test_tree_count_one        cov_partial_engine
+Engine with no live row                    test_bdt_registers.test_tree_count_one        cov_engine_off
+Engine with every row live                 test_bdt_registers.test_tree_count_full       cov_engine_full
+Negative engine sum                        test_engine.extreme_leaves                    cov_negative_sum
+Score equal to a threshold                 test_bdt_values.test_score_at_thresholds      cov_score_at_threshold
+Decision bit set                           test_bdt_values.test_score_at_thresholds      cov_decision_set
+Decision bit clear                         test_bdt_values.test_score_at_thresholds      cov_decision_clear
+Negative score                             test_bdt_values.test_score_at_thresholds      cov_negative_score
+Ensemble disabled in the epoch             test_bdt_config.test_enable_switch_in_flight  cov_disabled
+Crossings of both epochs scored            test_bdt_config.test_enable_switch_in_flight  cov_both_epochs
+Two crossings in the score store           test_bdt_throughput.test_throughput           cov_two_in_flight
+Trained ensemble against its reference     test_bdt_ensemble.test_trained_ensemble       none
+=========================================  ============================================  ======================
+
+5.7 Registers
+-------------
+
+The bus, table rule and counter cases are covered as in the following
+table.
+
+===========================================  ==================================================  =================================
+Feature                                      Test                                                Cover point
+===========================================  ==================================================  =================================
+Register reset values and read-back          test_bdt_registers.test_register_readback           none
+PSLVERR for a write to a read-only register  test_bdt_registers.test_refused_accesses            cov_pslverr_read_only_write
+Tree table access refused while not idle     test_bdt_registers.test_table_idle_rule             cov_table_refused
+Table read two cycles after a write          test_bdt_config.test_table_access_edges             cov_table_read_after_write
+Table read waiting in an apply cycle         test_bdt_cover.test_register_meetings               cov_table_access_at_apply
+Shadow write in and before the apply cycle   test_bdt_config.test_shadow_apply_edges             none
+COUNTER_CLEAR meeting a counter increment    test_bdt_cover.test_register_meetings               cov_counter_clear_meets_increment
+Sticky flag set in the cycle of its clear    test_bdt_cover.test_register_meetings               cov_sticky_set_meets_clear
+Access in reset and right after it           test_bdt_reset.test_access_during_reset             none
+                                             test_bdt_reset.test_access_first_cycle_after_reset
+===========================================  ==================================================  =================================
+
+5.8 Decision Beat
+-----------------
+
+The decision beat cases are covered as in the following table. The
+latency is measured against the figure of section 9.2 of the interface
+specification in every module that keeps an input at the minimum delay.
+
+=====================================  ============================================  =================
+Feature                                Test                                          Cover point
+=====================================  ============================================  =================
+EMPTY beat                             test_bdt_errors.test_silent_input             cov_beat_empty
+DISABLED beat                          test_bdt_config.test_enable_switch_in_flight  cov_beat_disabled
+Beat with decision bits set            test_bdt_random.test_random_skewed            cov_beat_decision
+Three crossings pending at the output  test_bdt_throughput.test_throughput           cov_three_pending
+Fixed latency at full rate             test_bdt_throughput.test_throughput           none
+Reset with crossings in flight         test_bdt_reset.test_reset_mid_traffic         none
+=====================================  ============================================  =================
+
+5.9 Coverage Goals
+------------------
+
+The classifier is gated apart from the jet processor in the same coverage
+run. The run builds the classifier at the default size and the engine
+testbench at four engines, and runs every module of section 5.1 that is
+listed at the default size, and the engine test. The gate fails when fewer
+than 90 % of the lines or of the branches of the classifier files
+(``rtl/pjt_bdt_*.sv``) are hit, when a cover point of a checker in
+``rtl/checkers_bdt.f`` has a count of zero over the classifier runs, when
+such a point is missing from sections 5.2 to 5.8, and when a point named
+there exists in none of those checkers. Files that both designs use, such
+as the crossing timer, are counted once under the jet processor. A row whose
+cover point is none is checked by its test alone.
+
+The small and large sizes are left out of the coverage run. Between them
+they add a single branch to the default size, the arm of the merge output
+that only a build of five to eight inputs takes, and that arm is excluded
+with its reason.

@@ -15,6 +15,13 @@ from pathlib import Path
 UNITS = ("link", "regs", "pileup", "window", "seed", "sort", "out", "map", "tag")
 ANCHOR_LENGTH = 12
 
+# Classifier files carry this prefix. Files that both designs use, such as the
+# crossing timer, are counted under the jet processor.
+BDT_PREFIX = "pjt_bdt_"
+BDT_UNITS = ("input", "merge", "feature", "engine", "score", "regs", "out")
+BDT_UNIT_ALIASES = {"mass": "feature"}
+BDT_RUN_PREFIX = "bdt_"
+
 
 class Counts:
     def __init__(self):
@@ -64,6 +71,14 @@ def source_name(path):
 def outside(source):
     """A source outside the repository, such as the simulator's own library."""
     return os.path.isabs(source) or source.split(os.sep)[0] == ".."
+
+
+def classifier_file(source):
+    return Path(source).name.startswith(BDT_PREFIX)
+
+
+def classifier_run(name):
+    return name.startswith(BDT_RUN_PREFIX)
 
 
 # ------------------------------------------------------------------------------
@@ -142,18 +157,25 @@ def declared_covers(patterns):
 # ------------------------------------------------------------------------------
 # Test plan
 # ------------------------------------------------------------------------------
-def read_plan(path):
+def read_plan(path, section):
     """Rows of the plan's simple tables that name cover points.
 
     Each row gives its feature, test and cover point. A plan entry naming a
-    covergroup stands for all of its bins.
+    covergroup stands for all of its bins. The rows of the top-level section
+    whose title holds the given text are returned apart from the others.
     """
     rows = {}
+    section_rows = {}
     lines = Path(path).read_text().splitlines()
     border = re.compile(r"^=+( +=+)+$")
+    underline = re.compile(r"^=+$")
+    title = ""
     index = 0
     while index < len(lines):
         if not border.match(lines[index]):
+            following = lines[index + 1] if index + 1 < len(lines) else ""
+            if lines[index].strip() and not underline.match(lines[index]) and underline.match(following):
+                title = lines[index].strip()
             index += 1
             continue
         spans = [match.span() for match in re.finditer(r"=+", lines[index])]
@@ -174,14 +196,15 @@ def read_plan(path):
                 cells.append(values)
             else:
                 cells[-1] = [" ".join(filter(None, (old, new))) for old, new in zip(cells[-1], values)]
+        target = section_rows if section and section in title else rows
         for values in cells:
             names = re.findall(r"\b(?:cov|cg)_[\w.]+", values[-1])
             for name in names:
-                rows[name.rstrip(".")] = (values[0], values[1] if len(values) > 2 else "")
+                target[name.rstrip(".")] = (values[0], values[1] if len(values) > 2 else "")
         index = body_end + 1
     if not rows:
         raise SystemExit(f"{path}: no cover points found in its tables")
-    return rows
+    return rows, section_rows
 
 
 def plan_row(plan, name):
@@ -298,6 +321,10 @@ def check_exclusions(entries, points):
 # ------------------------------------------------------------------------------
 def unit_of(source):
     name = Path(source).stem
+    if name.startswith(BDT_PREFIX):
+        head = name[len(BDT_PREFIX):].split("_")[0]
+        head = BDT_UNIT_ALIASES.get(head, head)
+        return head if head in BDT_UNITS else "common"
     if name.startswith("pjt_"):
         name = name[4:]
     head = name.split("_")[0]
@@ -330,6 +357,85 @@ def cover_table(declared, recorded):
     return table
 
 
+def list_checkers(path):
+    """Checker sources named in a file list."""
+    if not Path(path).is_file():
+        raise SystemExit(f"{path}: checker list not found")
+    names = []
+    for text in Path(path).read_text().splitlines():
+        text = text.strip()
+        if text and not text.startswith("//") and not text.startswith("-"):
+            names.append(text)
+    if not names:
+        raise SystemExit(f"{path}: no checker sources listed")
+    return names
+
+
+# ------------------------------------------------------------------------------
+# Designs
+# ------------------------------------------------------------------------------
+class Design:
+    """Files, runs, cover points and plan rows of one design, with its gate."""
+
+    def __init__(self, name, classifier, plan, declared, runs, files, faults):
+        self.name = name
+        self.classifier = classifier
+        units = BDT_UNITS if classifier else UNITS
+        self.plan = plan
+        self.runs = runs
+        self.files = files
+        self.faults = faults
+        recorded = defaultdict(int)
+        for _, _, covers, _ in runs:
+            for key, hits in covers.items():
+                recorded[key] += hits
+        self.covers = cover_table(declared, recorded)
+        self.unit_counts = defaultdict(Counts)
+        self.total = Counts()
+        for source, counts in files.items():
+            self.unit_counts[unit_of(source)].add(counts)
+            self.total.add(counts)
+        self.unit_order = [unit for unit in units + ("common",) if unit in self.unit_counts]
+        self.unhit = sorted(key for key, hits in self.covers.items() if not hits)
+        self.unplanned = sorted({name for _, name in self.covers if plan_row(plan, name) is None})
+        self.stale = sorted(name for name in plan
+                            if not any(point == name or point.startswith(name + ".") for _, point in self.covers))
+
+    def gate(self, line_min, branch_min):
+        failures = []
+        if not self.runs:
+            failures.append("no coverage run")
+        if self.total.line_percent() < line_min:
+            failures.append(f"line coverage {self.total.line_percent():.1f} % is below {line_min:.0f} %")
+        if self.total.branch_percent() < branch_min:
+            failures.append(f"branch coverage {self.total.branch_percent():.1f} % is below {branch_min:.0f} %")
+        if self.unhit:
+            failures.append(f"{len(self.unhit)} of {len(self.covers)} cover points unhit")
+        if not self.plan:
+            failures.append("the test plan has no rows")
+        if self.unplanned:
+            failures.append(f"{len(self.unplanned)} cover points missing from the test plan")
+        if self.stale:
+            failures.append(f"{len(self.stale)} test plan entries name no cover point")
+        if self.faults:
+            failures.append(f"{len(self.faults)} exclusions no longer fit their sources")
+        return failures
+
+    def ordered_files(self):
+        return sorted(self.files, key=lambda source: (self.unit_order.index(unit_of(source)), source))
+
+
+def read_runs(root):
+    """Line and branch points and cover points of every run, with its time."""
+    runs = []
+    for data in sorted((root / "run").glob("*/coverage.dat")):
+        points, covers, _ = read_data(data)
+        seconds = data.parent / "seconds"
+        elapsed = seconds.read_text().strip() if seconds.is_file() else "?"
+        runs.append((data.parent.name, points, covers, elapsed))
+    return runs
+
+
 # ------------------------------------------------------------------------------
 # Report
 # ------------------------------------------------------------------------------
@@ -340,16 +446,14 @@ def table(title, rows):
     return out
 
 
-def run_rows(root, entries):
+def run_rows(design, entries):
     rows = []
-    for data in sorted((root / "run").glob("*/coverage.dat")):
+    for name, points, _, elapsed in design.runs:
         total = Counts()
-        points, _, _ = read_data(data)
-        for counts in count(points, entries).values():
-            total.add(counts)
-        seconds = data.parent / "seconds"
-        elapsed = seconds.read_text().strip() if seconds.is_file() else "?"
-        rows.append((data.parent.name, total, elapsed))
+        for source, counts in count(points, entries).items():
+            if classifier_file(source) == design.classifier:
+                total.add(counts)
+        rows.append((name, total, elapsed))
     return rows
 
 
@@ -361,43 +465,34 @@ def main() -> int:
     parser.add_argument("--checkers", action="append", required=True)
     parser.add_argument("--line-min", type=float, required=True)
     parser.add_argument("--branch-min", type=float, required=True)
+    parser.add_argument("--bdt-checkers", default="rtl/checkers_bdt.f",
+                        help="file list of the checkers that the classifier builds bind")
+    parser.add_argument("--bdt-section", default="Trigger Classifier",
+                        help="title of the test plan section of the classifier")
     args = parser.parse_args()
 
     root = args.root
     entries = read_exclusions(args.exclusions)
-    points, recorded, foreign = read_data(root / "merged.dat")
+    points, _, foreign = read_data(root / "merged.dat")
+    runs = read_runs(root)
     files = count(points, entries)
-    faults = check_exclusions(entries, points)
     declared = declared_covers(args.checkers)
-    plan = read_plan(args.plan)
-    covers = cover_table(declared, recorded)
+    bdt_declared = declared_covers(list_checkers(args.bdt_checkers))
+    plan, bdt_plan = read_plan(args.plan, args.bdt_section)
 
-    units = defaultdict(Counts)
-    total = Counts()
-    for source, counts in files.items():
-        units[unit_of(source)].add(counts)
-        total.add(counts)
+    jet = Design("jet processor", False, plan,
+                 {key: line for key, line in declared.items() if not classifier_file(key[0])},
+                 [run for run in runs if not classifier_run(run[0])],
+                 {source: counts for source, counts in files.items() if not classifier_file(source)},
+                 check_exclusions([entry for entry in entries if not classifier_file(entry.pattern)], points))
+    bdt = Design("classifier", True, bdt_plan, bdt_declared,
+                 [run for run in runs if classifier_run(run[0])],
+                 {source: counts for source, counts in files.items() if classifier_file(source)},
+                 check_exclusions([entry for entry in entries if classifier_file(entry.pattern)], points))
+    designs = (jet, bdt)
+    failures = jet.gate(args.line_min, args.branch_min)
+    failures += [f"classifier {failure}" for failure in bdt.gate(args.line_min, args.branch_min)]
 
-    # Gate
-    failures = []
-    if total.line_percent() < args.line_min:
-        failures.append(f"line coverage {total.line_percent():.1f} % is below {args.line_min:.0f} %")
-    if total.branch_percent() < args.branch_min:
-        failures.append(f"branch coverage {total.branch_percent():.1f} % is below {args.branch_min:.0f} %")
-    unhit = sorted(key for key, hits in covers.items() if not hits)
-    if unhit:
-        failures.append(f"{len(unhit)} of {len(covers)} cover points unhit")
-    unplanned = sorted(name for _, name in covers if plan_row(plan, name) is None)
-    if unplanned:
-        failures.append(f"{len(unplanned)} cover points missing from the test plan")
-    stale = sorted(name for name in plan
-                   if not any(point == name or point.startswith(name + ".") for _, point in covers))
-    if stale:
-        failures.append(f"{len(stale)} test plan entries name no cover point")
-    if faults:
-        failures.append(f"{len(faults)} exclusions no longer fit their sources")
-
-    unit_order = [unit for unit in UNITS + ("common",) if unit in units]
     out = ["# Coverage summary", ""]
     out += ["Every test module runs on its own build with line and user coverage, and",
             "the coverage files are merged. A line is one of the line coverage points of",
@@ -405,46 +500,59 @@ def main() -> int:
             "conditional operator. A point that is seen in several builds or instances is",
             "counted once and is hit when any of them hit it. A cover point is a cover",
             "property or covergroup bin of a bound checker, and its count is summed over",
-            "every instance and build.", ""]
+            "every instance and build of its design.", ""]
+    out += ["The jet processor and the trigger classifier are counted and gated apart. A",
+            f"classifier file is one whose name starts with `{BDT_PREFIX}`, and a file that",
+            "both designs use, such as the crossing timer, is counted under the jet",
+            "processor. The classifier's cover points are those of the checkers that its",
+            "builds bind, counted over its own runs.", ""]
     out += ["## 1. Totals", ""]
     if foreign:
         out += ["Lines and branches of files outside the repository are not counted: "
                 + ", ".join(f"`{source}`" for source in sorted(foreign)) + ".", ""]
-    out += [f"The design totals leave out the entries listed in section 7. The gate asks for "
-            f"{args.line_min:.0f} % of lines, {args.branch_min:.0f} % of branches and every cover point hit.", ""]
-    out += table("Design", [("Total", total)]) + [""]
+    out += [f"The design totals leave out the entries listed in section 7. The gate asks each design "
+            f"for {args.line_min:.0f} % of lines, {args.branch_min:.0f} % of branches and every cover point hit.",
+            ""]
+    out += table("Design", [("Jet processor", jet.total), ("Classifier", bdt.total)]) + [""]
     out += ["## 2. Per unit", ""]
-    out += ["Each file is counted in the unit that its name gives.", ""]
-    out += table("Unit", [(unit, units[unit]) for unit in unit_order]) + [""]
+    out += ["Each file is counted in the unit that its name gives. Classifier units are "
+            "listed after those of the jet processor.", ""]
+    rows = [(unit, jet.unit_counts[unit]) for unit in jet.unit_order]
+    rows += [(f"classifier {unit}", bdt.unit_counts[unit]) for unit in bdt.unit_order]
+    out += table("Unit", rows) + [""]
     out += ["## 3. Per file", ""]
-    out += ["Files are listed by unit, then by name.", ""]
-    ordered = sorted(files, key=lambda source: (unit_order.index(unit_of(source)), source))
-    out += table("File", [(source, files[source]) for source in ordered]) + [""]
+    out += ["Files are listed by design, then by unit and name.", ""]
+    out += table("File", [(source, design.files[source]) for design in designs
+                          for source in design.ordered_files()]) + [""]
 
     out += ["## 4. Per run", ""]
-    out += ["Each run has its own coverage file, counted alone.", ""]
+    out += ["Each run has its own coverage file, counted alone over the files of its design.", ""]
     out += ["| Run | Lines hit / lines | Branches hit / branches | Seconds |", "|---|---|---|---|"]
-    for name, counts, elapsed in run_rows(root, entries):
-        out.append(f"| {name} | {counts.line_text()} | {counts.branch_text()} | {elapsed} |")
+    for design in designs:
+        for name, counts, elapsed in run_rows(design, entries):
+            out.append(f"| {name} | {counts.line_text()} | {counts.branch_text()} | {elapsed} |")
     out += [""]
 
     out += ["## 5. Cover points", ""]
-    out += ["Every cover point of the checkers is listed with its count. A point that no",
-            "build recorded counts as zero.", ""]
-    out += ["| Checker | Cover point | Count | Feature |", "|---|---|---|---|"]
-    for (source, name), hits in sorted(covers.items()):
-        row = plan_row(plan, name)
-        shown = "not recorded" if hits is None else str(hits)
-        out.append(f"| {Path(source).stem} | {name} | {shown} | {row[0] if row else 'not in the test plan'} |")
+    out += ["Every cover point of the checkers is listed with its count in each design",
+            "that binds its checker. A point that no build recorded counts as zero.", ""]
+    out += ["| Design | Checker | Cover point | Count | Feature |", "|---|---|---|---|---|"]
+    for design in designs:
+        for (source, name), hits in sorted(design.covers.items()):
+            row = plan_row(design.plan, name)
+            shown = "not recorded" if hits is None else str(hits)
+            out.append(f"| {design.name} | {Path(source).stem} | {name} | {shown} | "
+                       f"{row[0] if row else 'not in the test plan'} |")
     out += [""]
 
     out += ["## 6. Unhit cover points", ""]
-    if unhit:
+    if jet.unhit or bdt.unhit:
         out += ["The following cover points were not hit, each with its feature and test.", ""]
-        out += ["| Cover point | Feature | Test |", "|---|---|---|"]
-        for source, name in unhit:
-            row = plan_row(plan, name) or ("not in the test plan", "")
-            out.append(f"| {name} | {row[0]} | {row[1]} |")
+        out += ["| Design | Checker | Cover point | Feature | Test |", "|---|---|---|---|---|"]
+        for design in designs:
+            for source, name in design.unhit:
+                row = plan_row(design.plan, name) or ("not in the test plan", "")
+                out.append(f"| {design.name} | {Path(source).stem} | {name} | {row[0]} | {row[1]} |")
     else:
         out += ["Every cover point was hit."]
     out += [""]
@@ -458,6 +566,7 @@ def main() -> int:
     else:
         out += ["Nothing is left out."]
     out += [""]
+    faults = jet.faults + bdt.faults
     if faults:
         out += ["The following exclusions no longer fit the sources.", ""]
         out += [f"- {fault}" for fault in faults] + [""]
@@ -471,22 +580,28 @@ def main() -> int:
     out += [""]
     (root / "summary.md").write_text("\n".join(out))
 
-    width = max(len(unit) for unit in unit_order)
-    for unit in unit_order:
-        counts = units[unit]
-        print(f"  {unit:<{width}}  lines {counts.line_text():<24} branches {counts.branch_text()}")
-    hit_count = sum(1 for hits in covers.values() if hits)
-    print(f"coverage total: lines {total.line_text()}, branches {total.branch_text()}, "
-          f"cover points {hit_count} / {len(covers)}")
-    for source, name in unhit:
-        row = plan_row(plan, name)
-        print(f"unhit: {name} ({row[0] if row else 'not in the test plan'})")
-    for name in unplanned:
-        print(f"error: cover point {name} is missing from {args.plan}")
-    for name in stale:
-        print(f"error: {args.plan} names {name}, which no checker holds")
-    for fault in faults:
-        print(f"error: {fault}")
+    width = max(len(unit) for design in designs for unit in design.unit_order)
+    for design in designs:
+        for unit in design.unit_order:
+            counts = design.unit_counts[unit]
+            print(f"  {unit:<{width}}  lines {counts.line_text():<24} branches {counts.branch_text()}")
+        hit_count = sum(1 for hits in design.covers.values() if hits)
+        heading = "coverage total" if design is jet else "classifier total"
+        print(f"{heading}: lines {design.total.line_text()}, branches {design.total.branch_text()}, "
+              f"cover points {hit_count} / {len(design.covers)}")
+    for design in designs:
+        prefix = "" if design is jet else "classifier "
+        for source, name in design.unhit:
+            row = plan_row(design.plan, name)
+            where = "" if design is jet else f" in {Path(source).stem}"
+            print(f"{prefix}unhit: {name}{where} ({row[0] if row else 'not in the test plan'})")
+        for name in design.unplanned:
+            print(f"error: {prefix}cover point {name} is missing from {args.plan}")
+        for name in design.stale:
+            holder = "no checker holds" if design is jet else "no classifier checker holds"
+            print(f"error: {args.plan} names {name}, which {holder}")
+        for fault in design.faults:
+            print(f"error: {fault}")
     print(f"summary in {root / 'summary.md'}, annotated sources in {root / 'annotated'}")
     if failures:
         print("coverage gate failed: " + "; ".join(failures))
