@@ -20,6 +20,7 @@ ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 RTL = ROOT / "rtl"
 TABLE = HERE / "mutants.tsv"
+REMOVED = HERE / "removed.tsv"
 RANDOM_SOURCE = HERE / "random_source"
 SEED = b"pjt mutants draw 1"
 RANDOM_BYTES = 1 << 16
@@ -512,7 +513,11 @@ def main() -> int:
 
     order = shuf(list(pool))
     starts = shuf_starts(len(order))
-    taken = {f"{Path(row['file']).name}:{row['line']}" for row in existing}
+    removed = []
+    if REMOVED.is_file():
+        lines = REMOVED.read_text().splitlines()
+        removed = [dict(zip(lines[0].split("\t"), line.split("\t"))) for line in lines[1:] if line.strip()]
+    taken = {f"{Path(row['file']).name}:{row['line']}" for row in existing + removed}
     count = arguments.add or TOTAL
     class_left = {"control": count // 2, "data": count - count // 2}
     unit_left = None if arguments.add and arguments.block == "jet" else quotas(pool, count)
@@ -521,7 +526,7 @@ def main() -> int:
         print(f"drew {len(rows)} of {count} rows; quotas left {unit_left} {class_left}")
         return 1
 
-    first_id = 1 + max((int(row["id"][1:]) for row in existing), default=0)
+    first_id = 1 + max((int(row["id"][1:]) for row in existing + removed), default=0)
     for offset, row in enumerate(sorted(rows, key=lambda item: (item["file"], item["line"]))):
         row["id"] = f"m{first_id + offset:02d}"
         row["target"], row["module"] = test_of(Path(row["file"]).name)
