@@ -2,8 +2,10 @@
 # bdt_unit.mk : unit testbenches of the trigger classifier
 # ==============================================================================
 
-BDT_ENGINE_FILES = rtl/pjt_pkg.sv rtl/pjt_bdt_pkg.sv rtl/pjt_ram.sv \
-                   $(filter rtl/pjt_bdt_engine%,$(shell grep -v '^//' $(BDT_F))) \
+# Taken by file name from the lists, so that a copy of rtl/ elsewhere is used whole
+BDT_ENGINE_NAMES = pjt_pkg.sv pjt_bdt_pkg.sv pjt_ram.sv pjt_bdt_engine%
+BDT_ENGINE_FILES = $(foreach file,$(shell grep -v '^//' $(BDT_F)),\
+                     $(if $(filter $(BDT_ENGINE_NAMES),$(notdir $(file))),$(file))) \
                    $(filter %pjt_bdt_engine_checker.sv,$(shell grep -v '^//' $(BDT_CHECK_F))) \
                    dv/tests/bdt_unit/pjt_bdt_engine_tb.sv
 

@@ -118,6 +118,9 @@ def command(row: dict, copy: Path, work: Path, seed: str) -> list[str]:
                 f"SIM_FILES=-f {prefix}/{listing} -f {prefix}/{checkers}", f"SIM_MODULE={module}",
                 "SIM_PATH=dv/tests/top", f"SIM_PARAMS=TAG_BUILD={int(tag)}", f"SIM_BUILD={build}/test/sim",
                 f"SEED={seed}"]
+    if target.startswith("bdt-top-") or target.startswith("bdt-unit-"):
+        return ["make", "--no-print-directory", target, f"BDT_F={prefix}/build_bdt.f",
+                f"BDT_CHECK_F={prefix}/checkers_bdt.f", f"TEST_DIR={build}/test", f"SEED={seed}"]
     raise ValueError(f"{row['id']}: unknown target {target}")
 
 

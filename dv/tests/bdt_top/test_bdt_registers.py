@@ -3,13 +3,13 @@
 # =============================================================================
 import cocotb
 
-from common import beat_of, expect_bad, scenario
+from common import beat_of, expect_bad, expect_final, scenario
 from pjt_bdt_tb import run_scenario
 from pjt_bdt_tb.stimulus import (ALIGN_COUNT, ALIGN_DELAY, ALIGN_STICKY, APPLY_HOLD, BIAS, BLOCK_ID, BLOCK_VERSION,
-                                 CONTROL, COUNTER_CLEAR, CROSSING_COUNT, ENABLE, ETA_OFFSET, FRAMING_COUNT,
-                                 FRAMING_STICKY, HT_THRESHOLD, ID, INPUT_MASK, MASS_SHIFT, RESYNC, ROWS, SIZE, STATUS,
-                                 THRESHOLD, TREE, TREE_COUNT, UPSTREAM_COUNT, UPSTREAM_STICKY, VERSION, Tree, read,
-                                 tree_address, write)
+                                 CONTROL, COUNTER_CLEAR, CROSSING_COUNT, DECISION_COUNT, EMPTY_COUNT, ENABLE,
+                                 ETA_OFFSET, FRAMING_COUNT, FRAMING_STICKY, HT_THRESHOLD, ID, INPUT_MASK, MASS_SHIFT,
+                                 ORBIT_ERROR_COUNT, RESYNC, ROWS, SIZE, STATUS, THRESHOLD, TREE, TREE_COUNT,
+                                 UPSTREAM_COUNT, UPSTREAM_STICKY, VERSION, Tree, read, tree_address, write)
 
 TABLE_IDLE = 1 << 3
 
@@ -207,3 +207,48 @@ async def test_tree_count_one(dut):
 @cocotb.test()
 async def test_tree_count_full(dut):
     await tree_count_run(dut, "tree_count_full", 506, None)
+
+
+@cocotb.test()
+async def test_read_only_counters(dut):
+    run = scenario(dut, "read_only_counters", seed=507, crossings=40, skew=16, orbit=24)
+    run.random_config()
+    run.random_trees()
+    run.finalize()
+    inputs = run.num_inputs
+
+    # Every counter written with ones and zeros while it counts
+    counters = [CROSSING_COUNT, EMPTY_COUNT, ORBIT_ERROR_COUNT] + [DECISION_COUNT + 4 * k for k in range(4)]
+    counters += [base + 4 * p for base in (FRAMING_COUNT, ALIGN_COUNT, UPSTREAM_COUNT) for p in range(inputs)]
+    table = []
+    for addr in counters:
+        table += [(write(addr, 0xFFFFFFFF, label="read-only"), 1, None),
+                  (write(addr, 0, strb=0x3, label="read-only"), 1, None)]
+    run.at(run.start(20), *[op for op, _, _ in table])
+
+    run.checks.append(expect_responses(table))
+    run.checks.append(expect_bad(run, {}))
+    await run_scenario(dut, run)
+
+
+@cocotb.test()
+async def test_orbit_error_count(dut):
+    run = scenario(dut, "orbit_error_count", seed=508, crossings=40, skew=16, orbit=24)
+    run.random_config()
+    run.random_trees()
+    run.finalize()
+
+    # Off phase, then bunch counter 14, then bunch counter 2 after the clear
+    run.extra_markers += [run.marker_cycle(8) + 5, run.marker_cycle(14), run.marker_cycle(26)]
+    first = read(ORBIT_ERROR_COUNT, label="one error")
+    second = read(ORBIT_ERROR_COUNT, label="two errors")
+    cleared = read(ORBIT_ERROR_COUNT, label="cleared")
+    run.at(run.marker_cycle(8) + 12, first)
+    run.at(run.marker_cycle(14) + 8, second)
+    run.at(run.marker_cycle(14) + 40, write(CONTROL, COUNTER_CLEAR, label="counter clear"), cleared)
+    table = [(first, 0, 1), (second, 0, 2), (cleared, 0, 0)]
+
+    run.checks.append(expect_responses(table))
+    run.checks.append(expect_bad(run, {}))
+    run.checks.append(expect_final({ORBIT_ERROR_COUNT: 1}))
+    await run_scenario(dut, run)
