@@ -78,3 +78,32 @@ $(addprefix gate-sim-,$(GATE_BUILDS)): gate-sim-%: venv
 $(addprefix gate-reset-x-,$(GATE_BUILDS)): gate-reset-x-%: venv
 	$(call gate_netlist_check,$*)
 	$(call run_sv_tb,pjt_gate_reset_tb,$(call gate_files,$*) $(GATE_RESET_TB),,$(BUILD)/gate_reset_x/$*,$(SEED))
+
+# ------------------------------------------------------------------------------
+# Gate-level simulation of the synthesized classifier
+# ------------------------------------------------------------------------------
+BDT_GATE_SIZE     ?= default
+BDT_GATE_TEST     ?= test_bdt_jets
+BDT_GATE_NETLIST   = $(BUILD)/synth/bdt_$(BDT_GATE_SIZE)/netlist.v
+BDT_GATE_PARAMS    = $(call bdt_params,$(BDT_GATE_SIZE))
+BDT_GATE_PACKAGES  = rtl/pjt_pkg.sv rtl/pjt_bdt_pkg.sv
+BDT_GATE_FILES     = $(GATE_MODELS) $(BDT_GATE_PACKAGES) $(BDT_GATE_NETLIST) $(GATE_SIM_OPTIONS)
+BDT_GATE_TOP_TB    = dv/tests/gates/pjt_bdt_gate_top.sv
+BDT_GATE_RESET_TB  = dv/tests/gates/pjt_bdt_gate_reset_tb.sv
+
+.PHONY: gate-sim-bdt gate-reset-x-bdt
+
+define bdt_gate_netlist_check
+	$(if $(BDT_GATE_PARAMS),,$(error size $(BDT_GATE_SIZE) is not in BDT_SIZES))
+	@test -f $(BDT_GATE_NETLIST) || { echo "no netlist $(BDT_GATE_NETLIST): run make synth-bdt"; exit 1; }
+endef
+
+# The netlist runs inside a wrapper that gives the testbench the size
+gate-sim-bdt: venv
+	$(bdt_gate_netlist_check)
+	$(call run_cocotb,pjt_bdt_gate_top,$(BDT_GATE_FILES) $(BDT_GATE_TOP_TB),$(BDT_GATE_TEST),$(BDT_TEST_PATH),$(BDT_GATE_PARAMS),$(BUILD)/gate_sim/bdt_$(BDT_GATE_SIZE),$(SEED),)
+
+# Flops start at x, with no random fill
+gate-reset-x-bdt: venv
+	$(bdt_gate_netlist_check)
+	$(call run_sv_tb,pjt_bdt_gate_reset_tb,$(BDT_GATE_FILES) $(BDT_GATE_RESET_TB),$(BDT_GATE_PARAMS),$(BUILD)/gate_reset_x/bdt_$(BDT_GATE_SIZE),$(SEED))

@@ -45,6 +45,21 @@ $(eval $(call pnr_layout,pjt_tag_requant,       pjt_tag_requant,   $(TAG_F),))
 $(eval $(call pnr_layout,pjt_tag,               pjt_tag,           $(TAG_F),))
 
 # ------------------------------------------------------------------------------
+# Classifier layouts
+# ------------------------------------------------------------------------------
+# Every engine holds its own 14 trees, so one engine stands for all of them.
+# The units that grow with the size are laid out at the largest, and the
+# whole block at the smallest.
+$(eval $(call pnr_layout,pjt_bdt_engine,        pjt_bdt_engine,    $(BDT_F),    ENGINE_INDEX=0))
+$(eval $(call pnr_layout,pjt_bdt_input_p8,      pjt_bdt_input,     $(BDT_F),    NUM_INPUTS=8))
+$(eval $(call pnr_layout,pjt_bdt_merge_p8,      pjt_bdt_merge,     $(BDT_F),    NUM_INPUTS=8))
+$(eval $(call pnr_layout,pjt_bdt_feature,       pjt_bdt_feature,   $(BDT_F),))
+$(eval $(call pnr_layout,pjt_bdt_score_e8,      pjt_bdt_score,     $(BDT_F),    NUM_ENGINES=8))
+$(eval $(call pnr_layout,pjt_bdt_out,           pjt_bdt_out,       $(BDT_F),))
+$(eval $(call pnr_layout,pjt_bdt_regs_p8e8,     pjt_bdt_regs,      $(BDT_F),    NUM_INPUTS=8 NUM_ENGINES=8))
+$(eval $(call pnr_layout,pjt_bdt_top_p2e1,      pjt_bdt_top,       $(BDT_F),    NUM_INPUTS=2 NUM_ENGINES=1))
+
+# ------------------------------------------------------------------------------
 # Unit synthesis with the settings of synth.mk
 # ------------------------------------------------------------------------------
 # $(call run_pnr_synth,UNIT,FILELIST,PARAMETERS,FOLDER)
