@@ -1,0 +1,34 @@
+# ==============================================================================
+# bdt_pnr.mk : classifier layouts, equivalence and gate-level checks
+# ==============================================================================
+BDT_PNR_LAYOUTS = $(filter pjt_bdt_%,$(PNR_LAYOUTS))
+
+# The whole block is compared again with its reset synchronizer boxed, because
+# the plain run stops on the synchronizer's second flop.
+BDT_PNR_STEPS   = synth-bdt pnr-layout-bdt pnr-equiv-bdt pnr-equiv-box-pjt_bdt_top_p2e1 \
+                  gate-sim-bdt gate-reset-x-bdt
+
+.PHONY: pnr-bdt pnr-layout-bdt pnr-check-bdt pnr-equiv-bdt
+
+# ------------------------------------------------------------------------------
+# Layouts and their checks
+# ------------------------------------------------------------------------------
+pnr-layout-bdt:
+	@$(MAKE) --no-print-directory pnr-layout PNR_LAYOUTS="$(BDT_PNR_LAYOUTS)"
+
+pnr-check-bdt:
+	$(PNR_CHECK) $(PNR_BUILD) $(BDT_PNR_LAYOUTS)
+
+# pnr-equiv clears its folder first, so the classifier gets a folder of its own
+pnr-equiv-bdt:
+	@$(MAKE) --no-print-directory pnr-equiv PNR_LAYOUTS="$(BDT_PNR_LAYOUTS)" \
+	  PNR_EQUIV_BUILD=$(BUILD)/pnr_equiv_bdt
+
+# ------------------------------------------------------------------------------
+# Sign-off
+# ------------------------------------------------------------------------------
+# Every step runs even after a failed one, so one call reports them all.
+pnr-bdt: venv
+	@status=0; for step in $(BDT_PNR_STEPS); do \
+	  $(MAKE) --no-print-directory $$step || { echo "pnr-bdt: $$step failed"; status=1; }; \
+	done; exit $$status
