@@ -12,7 +12,8 @@ FORMAL_PROOFS  ?= $(sort $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby))))
 # assumes the lemmas of other files never runs without them, as listed below
 # (proof:lemma).
 FORMAL_LEMMAS = sort_merge:sort_network sort_merge:sort_merge_step sort_reference:sort_insert \
-                bdt_merge:bdt_merge_network bdt_merge:bdt_merge_step bdt_merge_reference:bdt_merge_insert
+                bdt_merge:bdt_merge_network bdt_merge:bdt_merge_step bdt_merge_reference:bdt_merge_insert \
+                bdt_engine:bdt_engine_walk bdt_engine_walk:bdt_engine_tables
 
 # Listed on first use and kept, because each file costs a prover start
 FORMAL_TASK_LIST = $(foreach name,$(FORMAL_PROOFS), \
