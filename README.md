@@ -1,5 +1,66 @@
 # Pericona-JTP
 
+This repository holds two blocks of the level-1 calorimeter trigger, each
+usable alone: the jet processor (`pjt_top`), which is described first, and
+the trigger classifier (`pjt_bdt_top`), which scores the jet lists of
+several jet processors with boosted decision trees and is described in its
+own section below. Both share the build, the test command and the tool
+setup.
+
+## Repository layout
+
+| Folder | Content |
+|---|---|
+| `rtl/` | RTL of both blocks (`pjt_bdt_*` is the classifier), file lists `build_cluster.f`, `build_tag.f` and `build_bdt.f`, bound checkers in `rtl/checkers/` with `checkers.f`, `checkers_tag.f` and `checkers_bdt.f`, lint waivers |
+| `dv/model/` | NumPy reference models of the jet processor (`pjt_model`) and the classifier (`pjt_bdt_model`) |
+| `dv/tb/` | cocotb and pyuvm testbenches of the two tops (`pjt_tb`, `pjt_bdt_tb`) |
+| `dv/tests/` | model, unit, top-level, system and gate-level tests, and the trained test ensemble in `dv/tests/cases/bdt_ensemble/` |
+| `dv/mutants/` | mutant table, draw and runner |
+| `formal/` | SymbiYosys proofs and their simulation harnesses (see `formal/README.rst`) |
+| `doc/` | interface specification, test plan and design review record |
+| `syn/` | timing constraints, layout settings and the layout report check |
+| `include/` | C register headers (`pjt_regs.h`, `pjt_bdt_regs.h`) |
+| `tools/` | make includes, scripts and versions of the tools behind each step (see `tools/README.rst`) |
+
+## Build and test
+
+The test command is:
+
+```
+make lint test elab coverage formal mutants
+```
+
+`.ci/run` calls it as one parallel make over every core and prints the wall
+and CPU time of each target. The last full run of `.ci/run` took 1,746 s
+(29 minutes) on 8 cores that layout and gate-level jobs shared, against an
+aim of half an hour. Its targets used 3,664 s (test), 1,903 s (coverage),
+1,855 s (formal) and 3,041 s (mutants) of CPU time. The three proofs of the
+tree engine (about 520 s of CPU) joined `make formal` after that run.
+
+`make venv` installs the pinned Python packages of `dv/requirements.txt`
+into `build/venv`, and every target that needs them calls it. The targets
+are listed in the following table. The tools behind each step and their
+versions are listed in `tools/README.rst`.
+
+| Target | What it runs |
+|---|---|
+| `lint` | Verilator `-Wall` and slang on each build of the jet processor and on the classifier at (P, E) = (4, 4), (2, 1) and (8, 8), waivers in `rtl/lint_waivers.vlt` |
+| `test` | model tests, unit testbenches of the link, sort, tagger and tree engine units, top-level tests of both jet processor builds and of the classifier at three sizes on the simulator, some from a random start state, the system test of two jet processors feeding a classifier, and the formal properties in simulation |
+| `elab` | synthesis elaboration of each build and classifier size, refusing latches, combinational loops, undriven or multiply driven nets and reads past the end of an array |
+| `coverage` | the same cocotb tests on Verilator, line, branch and cover point counts of each block in `build/coverage/summary.md`, failing below 90 % or on an unhit cover point |
+| `formal` | SymbiYosys proofs of the jet processor at 4 rings by 6 sectors and of the classifier at two inputs and one engine (`formal/README.rst`) |
+| `mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL, beside the equivalence proofs of the survivors |
+| `synth` | both jet processor builds at the ASAP7 slow corner, area per unit and worst slack in `build/synth/summary.md` |
+| `synth-bdt` | the classifier at (4, 4) and (8, 8), area per unit, worst slack and the latest paths in `build/synth/bdt_summary.md` |
+| `pnr` | synthesis, every unit layout of both blocks at both corners, equivalence of each routed netlist, a traffic test and a reset check on the synthesized netlists (outside the test command); `pnr-bdt` runs the classifier's steps alone |
+
+Test inputs written by the project go in `dv/tests/cases/` and files taken
+from elsewhere in `dv/tests/fixtures/`. Test cases that fail on the design
+as it stands are listed in `dv/tests/known_failures.txt` and reported
+without failing the run.
+
+## Jet processor
+
 Pericona-JTP is a level-1 calorimeter jet trigger processor written in
 SystemVerilog. Every bunch crossing it takes a 14 by 18 region map from 18
 sector links, subtracts a per-ring pileup estimate, forms 3x3 window sums
@@ -25,7 +86,7 @@ known issues below.
  APB4 ◄──► pjt_regs (shadows, epoch banks, weight hold, status, counters)
 ```
 
-## Features
+### Features
 
 * 18 link receivers with CRC-16 framing, hunting with one-word slip, and
   four-crossing elastic buffers that accept a 42-cycle link skew.
@@ -45,69 +106,25 @@ specified in `doc/interface.rst`. The test plan with its cover points is
 `doc/test_plan.rst`, and the review record is `doc/design_review.rst`. The
 software register header is `include/pjt_regs.h`.
 
-## Layout
-
-| Folder | Content |
-|---|---|
-| `rtl/` | RTL, file lists `build_cluster.f` and `build_tag.f`, bound checkers in `rtl/checkers/` with `checkers.f`, lint waivers |
-| `dv/model/` | NumPy reference model of the whole crossing |
-| `dv/tb/` | cocotb and pyuvm testbench of the top |
-| `dv/tests/` | model, unit, top-level and gate-level tests |
-| `dv/mutants/` | mutant table, draw and runner |
-| `formal/` | SymbiYosys proofs and their simulation harnesses (see `formal/README.rst`) |
-| `doc/` | interface specification, test plan and design review record |
-| `syn/` | timing constraints, layout settings and the layout report check |
-| `include/` | C register header |
-| `tools/` | make includes, scripts and versions of the tools behind each step (see `tools/README.rst`) |
-
-## Build and test
-
-The test command is:
-
-```
-make lint test elab coverage formal mutants
-```
-
-`make venv` installs the pinned Python packages of `dv/requirements.txt`
-into `build/venv`, and every target that needs them calls it. The targets
-are listed in the following table. The tools behind each step and their
-versions are listed in `tools/README.rst`.
-
-| Target | What it runs |
-|---|---|
-| `lint` | Verilator `-Wall` and slang on each build, waivers in `rtl/lint_waivers.vlt` |
-| `test` | model tests, unit testbenches of the link, sort and tagger units, top-level tests of both builds on the simulator, two of them from a random start state |
-| `elab` | synthesis elaboration of each build, refusing latches, combinational loops, undriven or multiply driven nets and reads past the end of an array |
-| `coverage` | the same cocotb tests on Verilator, line, branch and cover point counts in `build/coverage/summary.md`, failing below 90 % or on an unhit cover point |
-| `formal` | SymbiYosys proofs at 4 rings by 6 sectors (streaming merge against a full sort, frames neither lost nor duplicated) |
-| `mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL, after the equivalence proofs of the survivors |
-| `synth` | both builds at the ASAP7 slow corner, area per unit and worst slack in `build/synth/summary.md` |
-| `pnr` | synthesis, every unit layout at both corners, equivalence of each routed netlist, a traffic test and a reset check on the synthesized netlists of both builds (outside the test command) |
-
-Test inputs written by the project go in `dv/tests/cases/` and files taken
-from elsewhere in `dv/tests/fixtures/`. Test cases that fail on the design
-as it stands are listed in `dv/tests/known_failures.txt` and reported
-without failing the run.
-
-## Measured results
+### Measured results
 
 The results below were measured on the current RTL. Each figure names the
 make target that measured it.
 
 | Figure | Cluster build | Tag build | Limit | Target that measured it |
 |---|---|---|---|---|
-| Test suite | 217 passed, 1 known failure (below) | | | `make test` |
+| Jet processor tests | 233 passed, 1 known failure (below) | | | `make test` |
 | Latency, last input word to last output beat | 23 clocks, constant | 47 clocks, constant | 24 and 49 | `make test` (`test_top_random`) |
 | Crossings in, frames out, 2,000-crossing runs | 2,000 and 2,000 | 2,000 and 2,000 | no drop | `make test` (`test_top_random`) |
 | MAC array busy while crossings stream | | 88.8 % (3,184 multiply-accumulates per crossing) | at least 85 % | `make test` (`test_top_random`, tag build probe) |
-| Cell area | 16,986 um2 | 40,115 um2 | tag at most 2.5 x cluster | `make synth` |
+| Cell area | 17,046 um2 | 40,216 um2 | tag at most 2.5 x cluster | `make synth` |
 | Tag to cluster area ratio | | 2.36 | 2.50 | `make synth` |
-| Worst setup slack at 1,786 ps, slow corner, before placement | +49 ps | +29 ps | 0 | `make synth` |
+| Worst setup slack at 1,786 ps, slow corner, before placement | +27 ps | +28 ps | 0 | `make synth` |
 | Routed layouts with every net routed, no DRC violation and no negative slack at either corner | 18 of 18 | | all | `make pnr` |
 | Routed netlists proved equal to their RTL | 17 of 18, the cluster block at 4 x 6 without an answer (known issues) | | all | `make pnr` (`pnr-equiv`), and `make pnr-equiv-pjt_link_r14s9` and `make pnr-equiv-pjt_top_cluster_r4s6` for the two layouts with `pjt_link_rx.sv` |
 | Synthesized netlist, four orbits of traffic against the model | 44 of 44 frames | 44 of 44 frames | all | `make pnr` (`gate-sim`) |
 | Synthesized netlist from unknown state, control outputs known after reset | yes | yes | yes | `make pnr` (`gate-reset-x`) |
-| Line, branch and cover point coverage, over both builds and the unit testbenches | 324 of 325 lines (99.7 %), 392 of 392 branches, 69 of 69 cover points | | 90 %, every point | `make coverage` |
+| Line, branch and cover point coverage, over both builds and the unit testbenches | 329 of 330 lines (99.7 %), 398 of 398 branches, 70 of 70 cover points | | 90 %, every point | `make coverage` |
 | Mutants | 25 killed, 4 proved equivalent (m01, m20, m24, m26), 1 waived (m15) | | at most two waived | `make mutants` |
 | Streaming merge equals a full sort, 4 rings by 3 candidates, full 13-bit ET | proved by k-induction, five proofs of depth 1 to 7 (`formal/README.rst`) | | | `make formal` |
 | Frames neither lost nor duplicated, one tracked crossing | bounded check, depth 96 | bounded check, depth 64 | | `make formal` |
@@ -116,18 +133,18 @@ The cell area per unit from `make synth` is listed in the following table.
 
 | Unit | Cluster build (um2) | Tag build (um2) |
 |---|---|---|
-| pjt_link | 10,577 | 10,594 |
-| pjt_regs | 845 | 2,302 |
-| pjt_pileup | 851 | 1,090 |
-| pjt_window | 1,768 | 1,801 |
-| pjt_seed | 1,531 | 1,623 |
-| pjt_sort | 940 | 940 |
-| pjt_out | 472 | 558 |
-| pjt_map | | 5,970 |
-| pjt_tag | | 15,230 |
-| Total | 16,986 | 40,115 |
+| pjt_link | 10,600 | 10,630 |
+| pjt_regs | 845 | 2,305 |
+| pjt_pileup | 855 | 1,084 |
+| pjt_window | 1,771 | 1,795 |
+| pjt_seed | 1,555 | 1,628 |
+| pjt_sort | 946 | 940 |
+| pjt_out | 472 | 557 |
+| pjt_map | | 5,950 |
+| pjt_tag | | 15,322 |
+| Total | 17,046 | 40,216 |
 
-### Layouts
+#### Layouts
 
 The full builds have about 116,000 cells (cluster) and 280,000 cells (tag),
 so the block is laid out unit by unit from one set of settings
@@ -166,7 +183,7 @@ into its region word, by `make pnr-layout-pjt_link_r14s9` and
 | pjt_tag_requant | pjt_tag_requant | tag | full size | 202 | 18 | +889 | +1145 | +65 | +10 | 0 | yes |
 | pjt_tag | pjt_tag | tag | full size | 153,913 | 18,502 | +78 | +756 | +69 | +8 | 0 | yes |
 
-### Port timing
+#### Port timing
 
 Every unit layout and the block take the same port constraints, listed in
 the following table (T is the 1,786 ps period, with 50 ps of clock
@@ -182,10 +199,10 @@ Reset pins are left untimed until clock tree synthesis, because the reset
 tree is unbuffered before it. From then on recovery and removal are timed
 in every unit, where `rst_n` is the synchronized reset.
 
-## Known issues
+### Known issues
 
 The open test failures, missed targets, unmet checks and limits of the
-verification are listed below.
+jet processor's verification are listed below.
 
 | Item | Reason |
 |---|---|
@@ -201,3 +218,133 @@ verification are listed below.
 | Hold buffers in the unit layouts | Unit inputs feed many registers directly, so hold repair against the 100 ps input minimum adds many buffers (pjt_tag_weights grows from 5,300 to 13,400 cells). A layout of the whole block would not need most of them. |
 | Layout DRC is the router's own check | No separate DRC deck was run on the GDS. |
 | Gate-level checks run without timing | The synthesized netlists run with the typical-corner cell models and no delays. |
+
+## Trigger classifier
+
+The trigger classifier (`pjt_bdt_top`) is the first companion block of the
+jet processor, and it is usable alone. Every crossing it takes the output
+frames of several jet processors, aligns them by bunch counter in
+four-crossing buffers, merges their jets into one list in global eta,
+computes 32 event features, evaluates an ensemble of depth-4 boosted
+decision trees on them, and emits one 64-bit decision beat with the score
+and four threshold bits at a fixed latency. It runs on the same 560 MHz
+clock, 14 clocks per crossing, with its own APB4 port and orbit marker
+input. The number of inputs (`NUM_INPUTS`, 2 to 8, default 4) and of tree
+engines (`NUM_ENGINES`, 1 to 8, default 4) are parameters, and the ensemble
+holds up to 14 trees per engine.
+
+This is release 1.0 of the classifier (VERSION register 0x00010000). Every
+feature of its specification is built and tested at its top level, and no
+data corruption or hang is known. The checks that did not pass and the
+limits of the proofs are listed under its known issues below.
+
+```
+ in_valid/in_data ──► pjt_bdt_input ──► pjt_bdt_merge ──► pjt_bdt_feature ──► pjt_bdt_engine x E ──► pjt_bdt_score ──► pjt_bdt_out ──► out_valid
+ (P frames)           (framing, four-   (global eta,       (32 features,       (one tree a clock,    (leaf sums,      (decision    out_data
+ orbit_marker ──►      slot buffers,     sort network,      mass table,         level-pipelined       bias, four       beat)
+                       timer, verdict)   top four, HT/MHT)  level copies)       walk, tables)         thresholds)        ▲
+                           │                                                                                              │
+                           └──────────────────────────────────── verdict ─────────────────────────────────────────────────┘
+ APB4 ◄──► pjt_bdt_regs (shadows, epoch banks, tree table port, status, counters)
+```
+
+### Features
+
+* P frame receivers with a framing check (runs of exactly seven beats,
+  VALID prefix and JET_COUNT), four-slot buffers by bunch counter whose
+  flags are cleared on read, and an arrival window of 48 cycles of skew.
+* The jet processor's crossing timer with an 8-bit alignment delay, orbit
+  checks, resync and drain.
+* A global top four by ET, eta, phi and input, merged beat by beat through
+  a pipelined sort network, and HT, jet counts and MHT through a COS and SIN
+  table on 2P multipliers.
+* 32 features with pair distances, a mass feature through a generated 32 by
+  10 table (`rtl/pjt_bdt_mass_table.py`), MHT magnitude and saturation.
+* E tree engines of 14 trees each, one tree a clock through a
+  level-pipelined walk, with a feature copy per level and the tables as
+  flop arrays behind the RAM wrapper.
+* Shadowed configuration in two epoch banks, and a tree table that can be
+  written only while the ensemble is disabled in the shadow and both banks.
+
+The interface is specified in `doc/bdt_interface.rst`, the software
+register header is `include/pjt_bdt_regs.h`, and the test plan and review
+record have classifier sections in `doc/test_plan.rst` and
+`doc/design_review.rst`. The file list is `rtl/build_bdt.f` with the bound
+checkers in `rtl/checkers_bdt.f`, and the make targets are in `bdt.mk`.
+
+### Measured results
+
+The results below were measured on the current RTL. Each figure names the
+make target that measured it. P is the number of inputs and E the number of
+engines.
+
+| Figure | Result | Limit | Target that measured it |
+|---|---|---|---|
+| Classifier tests | 220 passed, 0 failed | | `make test` (targets `bdt-*` and `formal-sim-bdt-*`) |
+| Latency, last jet beat of the latest input to the decision beat | 41 clocks at (4, 4), 39 at (2, 1), 44 at (8, 8), constant | 49 | `make test` (`test_bdt_random`, `test_bdt_throughput`, `test_bdt_timer`) |
+| Crossings in, decision beats out, 2,000-crossing runs with 56 and 112 trees | 2,000 and 2,000 at (4, 4) and at (8, 8), one beat every 14 clocks | no drop | `make test` (`test_bdt_throughput`, `test_bdt_timer.test_long_random_run`) |
+| Trained ensemble of 56 trees on 420 held-apart events | 420 of 420 beats equal to the offline quantized ensemble, at (4, 4) and (8, 8) | all | `make test` (`test_bdt_ensemble`) |
+| Tree ensemble against the ONNX runtime's tree ensemble operator | score equal bit for bit on about 8,000 feature vectors | all | `make test` (`bdt-model`) |
+| Two jet processors (cluster and tag builds) feeding a two-input classifier | every decision beat equal to the two models chained, two runs of three orbits | all | `make test` (`bdt-system`) |
+| Cell area, slow corner | 23,880 um2 at (4, 4), 45,901 um2 at (8, 8) | | `make synth-bdt` |
+| Worst setup slack at 1,786 ps, before placement, 100 ps kept free for routing | +122 ps at (4, 4), +101 ps at (8, 8) | 0 | `make synth-bdt` |
+| Routed layouts with every net routed, no DRC violation and no negative slack at either corner | 8 of 8 | all | `make pnr-layout-bdt` and `make pnr-check-bdt` |
+| Routed netlists proved equal to their RTL | 7 of 8, and the whole block with its reset synchronizer boxed (known issues) | all | `make pnr-equiv-bdt`, `make pnr-equiv-box-pjt_bdt_top_p2e1` |
+| Synthesized netlist at (4, 4), `test_bdt_jets` against the model | 2 of 2 tests passed, 51 and 55 decision beats equal to the model, latency 41 | all | `make gate-sim-bdt` |
+| Synthesized netlist from unknown state, control outputs known after reset | yes | yes | `make gate-reset-x-bdt` |
+| Line, branch and cover point coverage of the classifier RTL at (4, 4) and of the engine testbench | 502 of 502 lines, 281 of 281 branches, 79 of 79 cover points | 90 %, every point | `make coverage` |
+| Mutants of the classifier (m31 to m61, m59 taken out because it does not build) | 25 killed, 5 proved equivalent (m33, m37, m42, m44, m60), none waived | at most two waived | `make mutants` |
+| Decision beats neither lost nor duplicated, at their latency, P = 2, E = 1 | bounded check, depth 150 | | `make formal` (`bdt_beats`) |
+| Streaming merge equals a full sort of the twelve jets, full width, P = 2 | proved by k-induction, five proofs of depth 1 to 8 | | `make formal` (`bdt_merge*`) |
+| Engine sum equals a reference walk, E = 1 | proved by k-induction, three proofs of depth 2 | | `make formal` (`bdt_engine`) |
+
+The cell area per unit from `make synth-bdt` is listed in the following
+table. The tree tables are flop arrays and make up most of the engines.
+
+| Unit | (4, 4) (um2) | (8, 8) (um2) |
+|---|---|---|
+| pjt_bdt_input | 2,068 | 4,066 |
+| pjt_bdt_merge | 1,282 | 2,642 |
+| pjt_bdt_feature | 1,291 | 1,286 |
+| pjt_bdt_engine, all engines | 18,324 | 36,664 |
+| pjt_bdt_score | 181 | 270 |
+| pjt_bdt_out | 48 | 69 |
+| pjt_bdt_regs | 684 | 899 |
+| Total | 23,880 | 45,901 |
+
+#### Layouts
+
+The classifier has about 164,000 cells at (4, 4) and 315,000 at (8, 8), so
+it is laid out unit by unit, each unit at its largest size, and as a whole
+block at two inputs and one engine, from the jet processor's settings
+(`syn/config.mk`) and constraint file (`syn/pjt_top.sdc`), with the same
+port timing. Every RTL file of the classifier is in at least one routed
+layout. The results are listed in the following table (slack in ps, area of
+standard cells in um2, cells after routing with taps and buffers).
+
+| Layout | Unit | Size | Cells | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Routed | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| pjt_bdt_engine | pjt_bdt_engine | engine 0 | 48,564 | 5,998 | +453 | +999 | +28 | +10 | 0 | yes | pass |
+| pjt_bdt_input_p8 | pjt_bdt_input | P = 8 | 40,525 | 5,160 | +496 | +773 | +61 | +8 | 0 | yes | pass |
+| pjt_bdt_merge_p8 | pjt_bdt_merge | P = 8 | 24,366 | 3,103 | +123 | +856 | +14 | +9 | 0 | yes | pass |
+| pjt_bdt_feature | pjt_bdt_feature | full size | 14,557 | 1,649 | +50 | +768 | +23 | +8 | 0 | yes | pass |
+| pjt_bdt_score_e8 | pjt_bdt_score | E = 8 | 2,855 | 351 | +292 | +849 | +21 | +9 | 0 | yes | pass |
+| pjt_bdt_out | pjt_bdt_out | full size | 915 | 104 | +1094 | +1241 | +12 | +9 | 0 | yes | pass |
+| pjt_bdt_regs_p8e8 | pjt_bdt_regs | P = 8, E = 8 | 8,154 | 1,084 | +620 | +1025 | +20 | +9 | 0 | yes | pass |
+| pjt_bdt_top_p2e1 | pjt_bdt_top | P = 2, E = 1 | 76,275 | 9,780 | +124 | +940 | +72 | +9 | 0 | yes | no answer; boxed: pass |
+
+### Known issues
+
+The open checks and limits of the classifier's verification are listed
+below. None of them is a known data corruption or hang.
+
+| Item | Reason |
+|---|---|
+| Equivalence of the whole-block layout at two inputs and one engine has no answer | The checker stops on the reset synchronizer's second flop, as for the jet processor's block layout. With the synchronizer compared at its pins as a box, the layout is proved equal with the control rule on, and the synchronizer's own cells too. The plain check is counted as failed. |
+| The decision beat proof is bounded | Depth 150 from reset, which covers a lock, a resync with crossings in flight, the drain and a second lock. The unbounded proof did not converge. |
+| Some mutant proofs cover less than the whole unit | m42 is proved on the valid flag and the crossing context of the changed register only, because the proof of its jets and sums did not finish. m37 and m42 are proved at four inputs and m33 at engine 0, and m33 uses a model of the RAM wrapper. |
+| Coverage is measured at (4, 4) only | The large size adds one branch, an arm of the merge output taken only with five or more inputs, which is excluded with that reason and checked by the simulator tests at (8, 8). |
+| Thinnest layout margin | The feature unit's mass product after the bank's shift select has +50 ps at the slow corner in its unit layout. Before placement, an ideal-clock check of the synthesized netlist shows the MHT multipliers at (8, 8) up to 42 ps short, and the unit layout at eight inputs meets the clock with +123 ps. The block has not been laid out whole at (4, 4). |
+| Gate-level checks run without timing | The synthesized netlist runs with the typical-corner cell models and no delays. |
+| Some expected values in directed tests come from the testbench's own feature estimate | The score checks of the value tests compute the features with the testbench's estimate, not with an independent model. Every beat is also compared with the reference model. |
+| The register file and the counters repeat the jet processor's APB access logic and counter blocks | The jet processor is released and keeps its RTL, so no shared module was made. |
