@@ -14,6 +14,10 @@ include formal/bdt_formal.mk
 # Supported sizes as NAME:NUM_INPUTS:NUM_ENGINES
 BDT_SIZES = default:4:4 small:2:1 large:8:8
 
+# NUM_INPUTS and NUM_ENGINES of a size in BDT_SIZES
+bdt_params = $(foreach entry,$(filter $(1):%,$(BDT_SIZES)),$(strip \
+               NUM_INPUTS=$(word 2,$(subst :, ,$(entry))) NUM_ENGINES=$(word 3,$(subst :, ,$(entry)))))
+
 .PHONY: lint-bdt elab-bdt
 
 lint-bdt:
@@ -27,9 +31,9 @@ lint-bdt:
 	done
 
 elab-bdt:
-	$(call run_elab,$(BDT_F),NUM_INPUTS=4 NUM_ENGINES=4,$(BUILD)/elab/bdt_default,$(BDT_TOP))
-	$(call run_elab,$(BDT_F),NUM_INPUTS=2 NUM_ENGINES=1,$(BUILD)/elab/bdt_small,$(BDT_TOP))
-	$(call run_elab,$(BDT_F),NUM_INPUTS=8 NUM_ENGINES=8,$(BUILD)/elab/bdt_large,$(BDT_TOP))
+	$(call run_elab,$(BDT_F),$(call bdt_params,default),$(BUILD)/elab/bdt_default,$(BDT_TOP))
+	$(call run_elab,$(BDT_F),$(call bdt_params,small),$(BUILD)/elab/bdt_small,$(BDT_TOP))
+	$(call run_elab,$(BDT_F),$(call bdt_params,large),$(BUILD)/elab/bdt_large,$(BDT_TOP))
 
 # ------------------------------------------------------------------------------
 # Top-level tests, one target per test module and size
@@ -56,13 +60,13 @@ BDT_TEST_TARGETS += bdt-system
 BDT_EXTRA_random_state = $(call SIM_RANDOM_STATE,$(SEED),$(BDT_TOP))
 
 bdt-top-%-default: venv
-	$(call run_cocotb,$(BDT_TOP),-f $(BDT_F) -f $(BDT_CHECK_F),test_bdt_$*,$(BDT_TEST_PATH),NUM_INPUTS=4 NUM_ENGINES=4,$(TEST_DIR)/bdt_$*_default,$(SEED),$(BDT_EXTRA_$*))
+	$(call run_cocotb,$(BDT_TOP),-f $(BDT_F) -f $(BDT_CHECK_F),test_bdt_$*,$(BDT_TEST_PATH),$(call bdt_params,default),$(TEST_DIR)/bdt_$*_default,$(SEED),$(BDT_EXTRA_$*))
 
 bdt-top-%-small: venv
-	$(call run_cocotb,$(BDT_TOP),-f $(BDT_F) -f $(BDT_CHECK_F),test_bdt_$*,$(BDT_TEST_PATH),NUM_INPUTS=2 NUM_ENGINES=1,$(TEST_DIR)/bdt_$*_small,$(SEED),$(BDT_EXTRA_$*))
+	$(call run_cocotb,$(BDT_TOP),-f $(BDT_F) -f $(BDT_CHECK_F),test_bdt_$*,$(BDT_TEST_PATH),$(call bdt_params,small),$(TEST_DIR)/bdt_$*_small,$(SEED),$(BDT_EXTRA_$*))
 
 bdt-top-%-large: venv
-	$(call run_cocotb,$(BDT_TOP),-f $(BDT_F) -f $(BDT_CHECK_F),test_bdt_$*,$(BDT_TEST_PATH),NUM_INPUTS=8 NUM_ENGINES=8,$(TEST_DIR)/bdt_$*_large,$(SEED),$(BDT_EXTRA_$*))
+	$(call run_cocotb,$(BDT_TOP),-f $(BDT_F) -f $(BDT_CHECK_F),test_bdt_$*,$(BDT_TEST_PATH),$(call bdt_params,large),$(TEST_DIR)/bdt_$*_large,$(SEED),$(BDT_EXTRA_$*))
 
 # ------------------------------------------------------------------------------
 # Synthesis
@@ -73,10 +77,6 @@ BDT_SYNTH_SIZES  = default large
 
 # Time in ps that synthesis leaves free for routing
 BDT_SYNTH_MARGIN = 100
-
-# NUM_INPUTS and NUM_ENGINES of a size in BDT_SIZES
-bdt_params = $(foreach entry,$(filter $(1):%,$(BDT_SIZES)),$(strip \
-               NUM_INPUTS=$(word 2,$(subst :, ,$(entry))) NUM_ENGINES=$(word 3,$(subst :, ,$(entry)))))
 
 .PHONY: synth-bdt $(addprefix synth-bdt-,$(BDT_SYNTH_SIZES))
 
