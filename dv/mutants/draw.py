@@ -454,11 +454,12 @@ def quotas(pool: dict[str, dict], total: int) -> dict[str, int]:
     return share
 
 
-def read_table() -> list[dict]:
-    if not TABLE.is_file():
+def read_table(path: Path = TABLE) -> list[dict]:
+    """Rows of a table whose first line names its columns."""
+    if not path.is_file():
         return []
-    rows = TABLE.read_text().splitlines()
-    return [dict(zip(COLUMNS, row.split("\t"))) for row in rows[1:] if row.strip()]
+    rows = path.read_text().splitlines()
+    return [dict(zip(rows[0].split("\t"), row.split("\t"))) for row in rows[1:] if row.strip()]
 
 
 def write_table(rows: list[dict]) -> None:
@@ -513,10 +514,7 @@ def main() -> int:
 
     order = shuf(list(pool))
     starts = shuf_starts(len(order))
-    removed = []
-    if REMOVED.is_file():
-        lines = REMOVED.read_text().splitlines()
-        removed = [dict(zip(lines[0].split("\t"), line.split("\t"))) for line in lines[1:] if line.strip()]
+    removed = read_table(REMOVED)
     taken = {f"{Path(row['file']).name}:{row['line']}" for row in existing + removed}
     count = arguments.add or TOTAL
     class_left = {"control": count // 2, "data": count - count // 2}
