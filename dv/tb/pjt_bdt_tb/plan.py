@@ -6,8 +6,8 @@ import numpy as np
 from .stimulus import (ALIGN_DELAY, ALIGN_DELAY_MAX, BC_MOD, BIAS, BIAS_BITS, CROSSING, DECISIONS, ENABLE,
                        ETA_OFFSET, ETA_OFFSET_MAX, FRAME_BEATS, HEADER_JUNK_MASK, HT_THRESHOLD,
                        INPUT_MASK, JET_JUNK_MASK, JETS, MASS_SHIFT, RESET_CYCLES, RESET_START, ROWS,
-                       SKEW_MAX, SYNC_CYCLES, THRESHOLD, TREE_COUNT, Frame, estimate_features, latency,
-                       TREE, random_jets, random_tree, read, register_offsets, tree_address, write)
+                       SKEW_MAX, SYNC_CYCLES, THRESHOLD, TREE, TREE_COUNT, Frame, estimate_features,
+                       latency, random_jets, random_tree, read, register_offsets, tree_address, write)
 
 # Accesses take a setup cycle and two access cycles, a tree table read two more
 ACCESS_CYCLES = 3
@@ -17,6 +17,7 @@ TABLE_READ_EXTRA = 2
 def access_cycles(ops):
     """Cycles that a run of back-to-back accesses takes."""
     return sum(ACCESS_CYCLES + (TABLE_READ_EXTRA if not op.write and op.addr >= TREE else 0) for op in ops)
+
 
 # Cycles after the last beat of a run before the read-back
 TAIL = 80
