@@ -7,6 +7,7 @@
 // testbench, so no single build reads all of them.
 lint_off -rule UNUSEDPARAM -file "*/pjt_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/pjt_bdt_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/pjt_pf_pkg.sv"
 
 // The tag build's map channels, weights and tag banks have no reader in the
 // cluster build. Synthesis removes the logic that drives them.
