@@ -14,6 +14,7 @@ CHECK_TAG_F = rtl/checkers_tag.f
 
 include tools/sim.mk
 include bdt.mk
+include pf.mk
 
 JOBS ?= $(shell nproc)
 
