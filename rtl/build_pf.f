@@ -24,6 +24,7 @@ rtl/pjt_pf_sort.sv
 rtl/pjt_pf_out.sv
 // regs
 rtl/pjt_pf_regs_shadow.sv
+rtl/pjt_pf_regs_counters.sv
 rtl/pjt_pf_regs.sv
 // top
 rtl/pjt_pf_top.sv
