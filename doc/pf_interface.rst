@@ -204,8 +204,8 @@ framing error after which the receiver hunts. In a frame the receiver
 expects a track-typed beat at positions 1 to 12 and a trailer-typed beat at
 position 13. The trailer ends the frame, and the receiver is idle in the
 next cycle, where a header of the next frame may follow. The framing
-errors of a frame are listed in the following table. Each frame is counted
-at most once.
+errors are listed in the following table. A frame gives at most one framing
+error.
 
 =====================================  ===================================  =====================
 Case                                   Cycle c in which it is shown         Receiver then
@@ -220,7 +220,9 @@ while idle
 
 Note that a header arriving in the middle of a frame is a framing error of
 the frame and is not taken as the start of a new one. The receiver then
-hunts, so the frame it started is lost up to its trailer.
+hunts, so the frame it started is lost up to its trailer. A frame whose
+valid drops and whose beats then go on is counted twice: once for the cycle
+with valid low and once for the next valid beat, which is not a header.
 
 At the trailer the received CRC is compared with the CRC of the header and
 the 12 track beats. A mismatch is a CRC error. Framing and CRC errors of a
