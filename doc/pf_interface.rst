@@ -461,10 +461,13 @@ The bins cannot overflow. The three-bin sums are
 
    W[i] = H[i - 1] + H[i] + H[i + 1], i = 0 to 31,
 
-with H zero beyond both ends. The vertex bin is the i of the largest W[i],
-the lower i winning ties, so with no present track the vertex bin is 0. The
-vertex is valid when that largest sum is at least VERTEX_MIN. Its position
-is z_PV = 32i + 16 - 512. A track is from the primary vertex when the
+with H zero beyond both ends. The vertex bin is the i of the largest W[i].
+Among equal sums the larger H[i] wins, so a peak that fills one bin is found
+on that bin and not on its lower neighbour, and among equal sums and equal
+H[i] the lower i wins. With no present track the vertex bin is 0. The
+vertex is valid when that largest sum is at least VERTEX_MIN, and the bin is
+reported in the header whether the vertex is valid or not. Its position is
+z_PV = 32i + 16 - 512. A track is from the primary vertex when the
 vertex is valid and abs(Z0 - z_PV) <= DZ_MAX.
 
 6.4 Distance and link

@@ -35,13 +35,15 @@ module pjt_pf_vertex
 
   typedef struct packed {
     logic [HIST_SUM_W-1:0]   sum;
+    logic [HIST_W-1:0]       centre;
     logic [VERTEX_BIN_W-1:0] bin;
   } peak_t;
 
-  // Lower bins sit on the left of every node, so keeping the left one on a
-  // tie gives the lower bin.
+  // Equal sums go to the larger centre bin, so a peak in one bin is not
+  // reported a bin low. Lower bins sit on the left of every node, so keeping
+  // the left one on a full tie gives the lower bin.
   function automatic peak_t larger(peak_t left, peak_t right);
-    return (right.sum > left.sum) ? right : left;
+    return ({right.sum, right.centre} > {left.sum, left.centre}) ? right : left;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -120,6 +122,7 @@ module pjt_pf_vertex
   // taken from the histogram in s + 15 and not read from it later.
   logic [VERTEX_BINS-1:0][HIST_SUM_W-1:0] window_sum;
   logic [VERTEX_BINS-1:0][HIST_SUM_W-1:0] window_sum_s16;
+  logic [VERTEX_BINS-1:0][    HIST_W-1:0] window_centre_s16;
 
   always_comb begin
     for (int unsigned bin = 0; bin < VERTEX_BINS; bin++) begin
@@ -133,7 +136,8 @@ module pjt_pf_vertex
 
   always_ff @(posedge clk) begin
     if (sums_load_s15) begin
-      window_sum_s16 <= window_sum;
+      window_sum_s16    <= window_sum;
+      window_centre_s16 <= hist_q;
     end
   end
 
@@ -150,8 +154,9 @@ module pjt_pf_vertex
     for (int unsigned node = 0; node < STAGE1_PEAKS; node++) begin
       peak_t [3:0] leaf;
       for (int unsigned lane = 0; lane < 4; lane++) begin
-        leaf[lane].sum = window_sum_s16[4*node+lane];
-        leaf[lane].bin = VERTEX_BIN_W'(4 * node + lane);
+        leaf[lane].sum    = window_sum_s16[4*node+lane];
+        leaf[lane].centre = window_centre_s16[4*node+lane];
+        leaf[lane].bin    = VERTEX_BIN_W'(4 * node + lane);
       end
       stage1_peak[node] = larger(larger(leaf[0], leaf[1]), larger(leaf[2], leaf[3]));
     end
@@ -190,12 +195,13 @@ module pjt_pf_vertex
   logic       right_passes;
   pf_vertex_t vertex;
 
-  assign right_wins   = stage2_peak_s18[1].sum > stage2_peak_s18[0].sum;
-  assign left_passes  = stage2_peak_s18[0].sum >= vertex_min_q;
+  assign right_wins   = {stage2_peak_s18[1].sum, stage2_peak_s18[1].centre} >
+      {stage2_peak_s18[0].sum, stage2_peak_s18[0].centre};
+  assign left_passes = stage2_peak_s18[0].sum >= vertex_min_q;
   assign right_passes = stage2_peak_s18[1].sum >= vertex_min_q;
 
   assign vertex.valid = right_wins ? right_passes : left_passes;
-  assign vertex.bin   = right_wins ? stage2_peak_s18[1].bin : stage2_peak_s18[0].bin;
+  assign vertex.bin = right_wins ? stage2_peak_s18[1].bin : stage2_peak_s18[0].bin;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -45,6 +45,7 @@ module pjt_pf_vertex_checker
     if (input_vertex_ctl_s3.valid) begin
       bins_t                     hist;
       longint                    peak_sum;
+      longint                    peak_centre;
       logic   [VERTEX_BIN_W-1:0] peak_bin;
       int                        peak_count;
       longint                    vertex_min;
@@ -61,8 +62,9 @@ module pjt_pf_vertex_checker
       end
       hist_q <= hist;
 
-      peak_sum   = -1;
-      peak_bin   = '0;
+      peak_sum    = -1;
+      peak_centre = -1;
+      peak_bin    = '0;
       peak_count = 0;
       for (int bin = 0; bin < int'(VERTEX_BINS); bin++) begin
         longint window;
@@ -73,10 +75,11 @@ module pjt_pf_vertex_checker
         if (bin + 1 < int'(VERTEX_BINS)) begin
           window += hist[bin+1];
         end
-        if (window > peak_sum) begin
-          peak_sum   = window;
-          peak_bin   = VERTEX_BIN_W'(bin);
-          peak_count = 1;
+        if (window > peak_sum || (window == peak_sum && hist[bin] > peak_centre)) begin
+          peak_count  = (window == peak_sum) ? peak_count + 1 : 1;
+          peak_sum    = window;
+          peak_centre = hist[bin];
+          peak_bin    = VERTEX_BIN_W'(bin);
         end else if (window == peak_sum) begin
           peak_count++;
         end

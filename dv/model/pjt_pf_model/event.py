@@ -120,11 +120,12 @@ def three_bin_sums(histogram):
     return sums
 
 
-def find_vertex(three_bin, vertex_min):
-    """Largest three-bin sum, lower bin on ties, valid at VERTEX_MIN (6.3)."""
+def find_vertex(three_bin, histogram, vertex_min):
+    """Largest three-bin sum, then the larger centre bin, then the lower bin,
+    valid at VERTEX_MIN (6.3)."""
     best = 0
     for i in range(1, HISTOGRAM_BINS):
-        if three_bin[i] > three_bin[best]:
+        if (three_bin[i], histogram[i]) > (three_bin[best], histogram[best]):
             best = i
     return best, bool(three_bin[best] >= vertex_min)
 
@@ -336,7 +337,7 @@ def process_crossing(bank, num_calo, num_track, jets, tracks, calo_read, track_r
     # Vertex
     histogram = vertex_histogram(present, pt, z0, bank.vertex_pt_cap)
     three_bin = three_bin_sums(histogram)
-    vertex_bin, vertex_valid = find_vertex(three_bin, bank.vertex_min)
+    vertex_bin, vertex_valid = find_vertex(three_bin, histogram, bank.vertex_min)
     vertex_z = vertex_position(vertex_bin)
     from_vertex = from_primary_vertex(present, z0, vertex_valid, vertex_z, bank.dz_max)
 

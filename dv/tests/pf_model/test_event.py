@@ -9,12 +9,12 @@ def test_small_event():
     # Cluster 0 takes one track, cluster 1 has none, and one track is pile-up
     jets = [[cluster(2, 0, 100), cluster(8, 9, 40)]]
     tracks = [
-        [vertex_track(30, 20, 5, z0=10, charge=1), vertex_track(12, 300, 70, z0=-20), vertex_track(8, 20, 4, z0=200)]
+        [vertex_track(30, 20, 5, z0=10, charge=1), vertex_track(12, 300, 70, z0=-10), vertex_track(8, 20, 4, z0=200)]
     ]
     result = run(tracks, jets)
 
     assert result.histogram[16] == 30 and result.histogram[15] == 12 and result.histogram[22] == 8
-    assert result.vertex_bin == 15 and result.vertex_valid and result.vertex_z == -16
+    assert result.vertex_bin == 16 and result.vertex_valid and result.vertex_z == 16
     assert result.from_vertex.tolist()[:3] == [True, True, False]
     assert result.link.tolist()[:3] == [0, -1, 0]
     assert result.track_sum[:2].tolist() == [38, 0]
@@ -26,7 +26,7 @@ def test_small_event():
 
     assert [c.index for c in result.candidates] == [48, 49, 0, 1]
     assert result.candidates[2] == Candidate(True, False, True, 30, 20, 5, 10, 1, 0, 0)
-    assert result.candidates[3] == Candidate(True, False, False, 12, 300, 70, -20, 0, 0, 1)
+    assert result.candidates[3] == Candidate(True, False, False, 12, 300, 70, -10, 0, 0, 1)
     assert result.candidates[0] == Candidate(True, True, True, 62, 20, 4, 256, 0, 0, 48)
     assert result.candidates[1] == Candidate(True, True, True, 40, 68, 76, 256, 0, 1, 49)
     assert (result.charged_count, result.neutral_count, result.ht, result.pileup_count) == (2, 2, 144, 1)
@@ -85,7 +85,7 @@ def test_no_vertex():
     jets = [[cluster(2, 0, 60)]]
     tracks = [[vertex_track(10, 20, 4), vertex_track(15, 20, 5)]]
     result = run(tracks, jets, bank=Bank(vertex_min=26))
-    assert not result.vertex_valid and result.vertex_bin == 15
+    assert not result.vertex_valid and result.vertex_bin == 16
     assert result.link.tolist()[:2] == [0, 0]
     assert result.track_sum[0] == 25 and result.puppi_sum[0] == 0
     assert result.charged_count == 0 and result.pileup_count == 2
@@ -150,7 +150,7 @@ def test_expected_frame_full():
     result = run(tracks, jets)
     frame = expected_frame(0x10, False, 1, False, 0x2, 0x8, result)
     beats = encode_output_frame(frame)
-    assert beats[0] == 0x10 | 1 << 14 | 1 << 15 | 0x2 << 16 | 0x8 << 20 | 15 << 24 | 1 << 29 | 1 << 35 | 100 << 40
+    assert beats[0] == 0x10 | 1 << 14 | 1 << 15 | 0x2 << 16 | 0x8 << 20 | 16 << 24 | 1 << 29 | 1 << 35 | 100 << 40
     assert beats[1] == 1 | 1 << 1 | 1 << 2 | 70 << 3 | 20 << 17 | 4 << 27 | 256 << 35 | 48 << 51
     assert beats[2] == 1 | 1 << 2 | 30 << 3 | 20 << 17 | 5 << 27 | 10 << 35 | 1 << 45 | 0 << 51
     assert beats[3:] == [0] * 11

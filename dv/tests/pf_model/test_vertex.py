@@ -47,7 +47,8 @@ def test_against_numpy_histogram(num_track):
         weights = np.minimum(np.array([t.pt for t in flat]), bank.vertex_pt_cap)
         histogram, _ = np.histogram(z0[present], bins=32, range=(-512, 512), weights=weights[present])
         three_bin = np.convolve(histogram, [1, 1, 1], mode="same")
-        vertex_bin = int(np.argmax(three_bin))
+        # Largest sum, then the larger centre bin, then the lower bin
+        vertex_bin = int(np.lexsort((-np.arange(32), histogram, three_bin))[-1])
 
         assert np.array_equal(result.track_present, present)
         assert np.array_equal(result.histogram, histogram.astype(np.int64))
@@ -61,13 +62,18 @@ def test_against_numpy_histogram(num_track):
 
 
 def test_lower_bin_wins_tie():
-    # Equal sums in bins 5 and 20, each from one track at its centre
+    # Equal sums and centres in bins 5 and 20, each from one track
     tracks = [vertex_track(40, 0, 0, z0=32 * 20 - 512 + 3), vertex_track(40, 0, 0, z0=32 * 5 - 512 + 3)]
     result = run([tracks])
     assert result.three_bin[4] == result.three_bin[5] == result.three_bin[6] == 40
-    assert result.vertex_bin == 4
-    assert result.vertex_z == 32 * 4 + 16 - 512
+    assert result.vertex_bin == 5
+    assert result.vertex_z == 32 * 5 + 16 - 512
     assert result.from_vertex.tolist()[:2] == [False, True]
+
+    # Two equal neighbours tie on sum and centre, so the lower one wins
+    pair = run([[vertex_track(40, 0, 0, z0=32 * 9 - 512), vertex_track(40, 0, 0, z0=32 * 10 - 512)]])
+    assert pair.three_bin[9] == pair.three_bin[10] == 80
+    assert pair.vertex_bin == 9
 
 
 def test_histogram_edges():
@@ -83,8 +89,8 @@ def test_histogram_edges():
 
     upper = run([[vertex_track(30, 0, 0, z0=511), vertex_track(30, 0, 0, z0=480)]])
     assert upper.histogram[31] == 60 and upper.three_bin[30] == upper.three_bin[31] == 60
-    assert upper.vertex_bin == 30 and upper.vertex_z == 464
-    assert upper.from_vertex.tolist()[:2] == [False, True]
+    assert upper.vertex_bin == 31 and upper.vertex_z == 496
+    assert upper.from_vertex.tolist()[:2] == [True, True]
 
 
 def test_dz_max_boundary():
@@ -103,13 +109,13 @@ def test_dz_max_boundary():
     assert result.from_vertex.tolist()[:5] == [True, True, False, True, False]
 
 
-def test_single_bin_vertex_sits_one_bin_low():
-    # A lone filled bin i ties W[i - 1], W[i] and W[i + 1], so the lower bin wins
+def test_single_bin_vertex_sits_on_its_bin():
+    # A lone filled bin i ties W[i - 1], W[i] and W[i + 1], and its centre wins
     tracks = [vertex_track(50, 0, 0, z0=z0) for z0 in (0, 15, 16, 31)]
     result = run([tracks])
     assert result.histogram[16] == 200
-    assert result.vertex_bin == 15 and result.vertex_z == -16
-    assert result.from_vertex.tolist()[:4] == [True, True, True, False]
+    assert result.vertex_bin == 16 and result.vertex_z == 16
+    assert result.from_vertex.tolist()[:4] == [True, True, True, True]
 
 
 def test_vertex_pt_cap():
@@ -122,7 +128,7 @@ def test_vertex_pt_cap():
 
 def test_vertex_min_and_no_tracks():
     result = run([[vertex_track(50, 0, 0, z0=0)]], bank=Bank(vertex_min=51))
-    assert not result.vertex_valid and result.vertex_bin == 15
+    assert not result.vertex_valid and result.vertex_bin == 16
     assert result.charged_count == 0 and result.pileup_count == 1
     assert run([[vertex_track(50, 0, 0, z0=0)]], bank=Bank(vertex_min=50)).vertex_valid
 
