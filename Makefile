@@ -53,6 +53,7 @@ lint:
 	  slang --quiet --top pjt_top -G TAG_BUILD=$$tag -f $$files || exit 1; \
 	done
 	@$(MAKE) --no-print-directory lint-bdt
+	@$(MAKE) --no-print-directory lint-pf
 	@echo "time lint: $$(( $$(date +%s) - $(shell date +%s) )) s wall"
 
 # ------------------------------------------------------------------------------
@@ -62,6 +63,7 @@ elab:
 	$(call run_elab,$(CLUSTER_F),TAG_BUILD=0,$(BUILD)/elab/cluster)
 	$(call run_elab,$(TAG_F),TAG_BUILD=1,$(BUILD)/elab/tag)
 	@$(MAKE) --no-print-directory elab-bdt
+	@$(MAKE) --no-print-directory elab-pf
 	@echo "time elab: $$(( $$(date +%s) - $(shell date +%s) )) s wall"
 
 # ------------------------------------------------------------------------------
@@ -115,7 +117,8 @@ formal-sim-out-tag: venv
 
 TEST_TARGETS = test-model test-unit-sort test-unit-sort-small test-unit-link test-unit-tag \
                $(TOP_TARGETS) $(RANDOM_STATE_TARGETS) $(FORMAL_SIM_TARGETS) \
-               $(BDT_TEST_TARGETS) $(BDT_UNIT_TEST_TARGETS) $(BDT_FORMAL_SIM_TARGETS)
+               $(BDT_TEST_TARGETS) $(BDT_UNIT_TEST_TARGETS) $(BDT_FORMAL_SIM_TARGETS) \
+               $(PF_TEST_TARGETS)
 
 # Started first, because they set the length of a parallel run
 TEST_FIRST ?= top-tag-test_top_random top-tag-test_top_random_faults top-tag-test_top_cover \
