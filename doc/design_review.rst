@@ -372,3 +372,100 @@ are the modules ``test_bdt_*`` run by ``bdt.mk``.
      - ``test_bdt_review.test_window_limits`` (headers at both limits and
        one cycle past each), ``test_bdt_errors.test_alignment_errors`` and
        the system test ``test_system``
+
+5 Review of the Correlator Plan
+===============================
+
+The particle-flow correlator's plan was reviewed against the requirements
+and the interface specifications of the jet processor and the classifier,
+by working cases in ordinary operation, at limits, errors and mode changes,
+and against the budgets. The findings and their resolution are listed in the
+following table, with one finding (F8) that came up later, when the model's
+hand-worked vertex cases were written. The correlator's interface
+specification is ``pf_interface.rst``, and its top-level tests are the
+modules ``test_pf_*`` run by ``pf.mk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 26 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - The cluster registers take crossing b + 1 before the last accumulate
+       of crossing b, which was to move position, ET and sums into the
+       finish register. Crossing b's neutral candidates get b + 1's ET and
+       position.
+     - serious
+     - The finish register takes presence, position and ET from the
+       cluster registers in their last clock holding b, and the sums at the
+       last accumulate, by two enables. Every staged copy carries its bunch
+       counter, and the link checker asserts that the fields and sums of a
+       finish entry carry the same one (interface 9).
+     - ``test_pf_review.test_f1_moving_clusters`` at the default and large
+       sizes, with the bound checker of the link unit on
+   * - F2
+     - One running top-13 register serves 12 charged groups and C / 4
+       neutral groups a crossing, more than 14 group clocks. The next
+       crossing's first charged group clears the list while the neutral
+       groups still arrive.
+     - serious
+     - Two running registers in a chain: the charged register during the
+       replay, then a neutral register that takes the charged list and sums
+       and merges the neutral groups (interface 9).
+     - ``test_pf_review.test_f2_full_rate`` at P = 1, 2 and 4 with 12
+       tracks on every link, and ``test_pf_throughput``
+   * - F3
+     - A primary-vertex track and a pile-up track replay in the same clock.
+       Their terms were summed before the from-vertex gate, so both or
+       neither were dropped.
+     - risk
+     - The from-vertex flag has its own stage and gates each track's terms
+       and charged candidate before the sum of the T terms (interface 9).
+     - ``test_pf_review.test_f3_same_clock_pair``, and the link unit's own
+       testbench ``test_link``
+   * - F4
+     - With the jet beats read earlier than the track stream, the latency
+       differs by one clock between a calorimeter input latest and a track
+       link latest.
+     - minor
+     - The jet reads are placed so that both kinds have their last beat at
+       the pins in s + 10 at the late edge and are checked in one cycle,
+       s + 13 (interface 4.4).
+     - ``test_pf_latency`` and ``test_pf_review.test_f4_calo_latest`` and
+       ``test_f4_track_latest``
+   * - F5
+     - Clearing every flag when the timer locks drops frames already in,
+       so crossing 0 of an early input comes out EMPTY.
+     - minor
+     - Tags and flags clear at reset and in the cycle after a drain ends,
+       as in the classifier (interface 3.4).
+     - ``test_pf_review.test_f5_early_after_reset`` and
+       ``test_f5_early_after_resync``
+   * - F6
+     - A 10-bit z_PV and a beyond-13 count do not fit the 64-bit header.
+     - minor
+     - The header carries the 5-bit vertex bin, and the number beyond 13
+       follows from the two counts and is kept in OVERFLOW_COUNT
+       (interface 7.2).
+     - Every header compared with the model in every top-level test
+   * - F7
+     - A PUPPI_PT_CAP of 300 squares to 90,000, which the 16-bit operand
+       truncates.
+     - minor
+     - PUPPI_PT_CAP is an 8-bit field (interface 8.2).
+     - ``test_pf_review.test_f7_puppi_cap``
+   * - F8
+     - A peak that fills one z0 bin gives three equal three-bin sums, and
+       with the lower bin winning the vertex sits one bin low. At the
+       default DZ_MAX of 32 the upper half of the peak's own tracks become
+       pile-up.
+     - serious
+     - Equal three-bin sums go to the larger centre bin, and only then to
+       the lower bin (interface 6.3).
+     - ``test_vertex.test_single_bin_vertex_sits_on_its_bin`` and
+       ``test_lower_bin_wins_tie`` of the model, the vertex checker's
+       reference, and every top-level test
