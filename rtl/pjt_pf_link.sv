@@ -39,11 +39,14 @@ module pjt_pf_link
   localparam int unsigned JET_INDEX_W = 3;
   localparam int unsigned REPLAY_STAGES = CHARGED_CYCLE - REPLAY_CYCLE;
   localparam int unsigned TRACK_STAGES = REPLAY_STAGES - 1;
-  localparam int unsigned TRACK_ADD_W = TRACK_SUM_W + TRACK_INDEX_W - 1;
-  localparam int unsigned PUPPI_ADD_W = PUPPI_TERM_W + TRACK_INDEX_W;
+  localparam int unsigned TRACK_PAIRS = (NUM_TRACK + 1) / 2;
+  localparam int unsigned TRACK_PAIR_W = PT_W + 1;
+  localparam int unsigned PUPPI_PAIR_W = PUPPI_TERM_W + 1;
+  localparam int unsigned CROSSING_TERMS_W = $clog2(LINK_TRACKS * TRACK_MAX);
+  localparam int unsigned TRACK_ACC_W = PT_W + CROSSING_TERMS_W;
+  localparam int unsigned PUPPI_ACC_W = PUPPI_TERM_W + CROSSING_TERMS_W;
   localparam int unsigned PILEUP_ADD_W = TRACK_INDEX_W + 1;
   localparam int unsigned KEY_W = 1 + DR2_W;
-  localparam logic [TRACK_SUM_W-1:0] TRACK_SUM_MAX = '1;
 
   if (NUM_CALO < 1 || NUM_CALO > CALO_MAX) begin : g_bad_calo
     $error("pjt_pf_link: NUM_CALO %0d is outside 1 to %0d", NUM_CALO, CALO_MAX);
@@ -289,9 +292,10 @@ module pjt_pf_link
   // ---------------------------------------------------------------------------
   // Link compare, best of the inputs
   // ---------------------------------------------------------------------------
-  track_link_t [NUM_TRACK-1:0] track_link;
-  track_link_t [NUM_TRACK-1:0] track_link_s19;
-  track_link_t [NUM_TRACK-1:0] track_link_s20;
+  track_link_t [NUM_TRACK-1:0]                   track_link;
+  track_link_t [NUM_TRACK-1:0]                   track_link_s19;
+  track_link_t [NUM_TRACK-1:0]                   track_link_s20;
+  logic        [NUM_TRACK-1:0][NUM_CLUSTERS-1:0] track_hit_s20;
 
   always_comb begin
     for (int unsigned t = 0; t < NUM_TRACK; t++) begin
@@ -335,6 +339,10 @@ module pjt_pf_link
       for (int unsigned t = 0; t < NUM_TRACK; t++) begin
         track_link_s20[t].linked  <= track_link_s19[t].linked;
         track_link_s20[t].cluster <= track_link_s19[t].linked ? track_link_s19[t].cluster : '0;
+        for (int unsigned c = 0; c < NUM_CLUSTERS; c++) begin
+          track_hit_s20[t][c] <= track_link_s19[t].linked &&
+              track_link_s19[t].cluster == CLUSTER_INDEX_W'(c);
+        end
       end
     end
   end
@@ -342,9 +350,12 @@ module pjt_pf_link
   // ---------------------------------------------------------------------------
   // From-vertex flag
   // ---------------------------------------------------------------------------
-  logic        [NUM_TRACK-1:0] from_vertex_s20;
-  logic        [     DZ_W-1:0] dz_max;
-  logic signed [     Z0_W-1:0] vertex_z;
+  // The flag that gates the PUPPI terms is copied for every cluster, because
+  // a single flag would drive all the terms of its track.
+  logic        [NUM_TRACK-1:0]                   from_vertex_s20;
+  logic        [NUM_TRACK-1:0][NUM_CLUSTERS-1:0] puppi_gate_s20;
+  logic        [     DZ_W-1:0]                   dz_max;
+  logic signed [     Z0_W-1:0]                   vertex_z;
 
   // z = 32 x bin + 16 - 512, in two's complement
   assign vertex_z = {
@@ -361,38 +372,47 @@ module pjt_pf_link
         logic signed [Z0_W:0] ahead;
         logic signed [Z0_W:0] behind;
         logic        [Z0_W:0] distance;
+        logic                 from_vertex;
         ahead = (Z0_W + 1)'($signed(replay_track[4][t].z0)) - (Z0_W + 1)'(vertex_z);
         behind = (Z0_W + 1)'(vertex_z) - (Z0_W + 1)'($signed(replay_track[4][t].z0));
         distance = ahead[Z0_W] ? behind : ahead;
-        from_vertex_s20[t] <= replay_track[4][t].present && vertex_link_vertex_s19.valid &&
+        from_vertex = replay_track[4][t].present && vertex_link_vertex_s19.valid &&
             distance <= (Z0_W + 1)'(dz_max);
+        from_vertex_s20[t] <= from_vertex;
+        for (int unsigned c = 0; c < NUM_CLUSTERS; c++) begin
+          puppi_gate_s20[t][c] <= from_vertex;
+        end
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Gated sums of the clock
+  // Gated sums of track pairs
   // ---------------------------------------------------------------------------
-  logic [NUM_CLUSTERS-1:0][TRACK_ADD_W-1:0] track_add_s21;
-  logic [NUM_CLUSTERS-1:0][PUPPI_ADD_W-1:0] puppi_add_s21;
+  // Tracks 2q and 2q + 1 add into pair q here, and the pairs are added to the
+  // cluster sums in the next stage, to keep one adder level in each.
+  logic [NUM_CLUSTERS-1:0][TRACK_PAIRS-1:0][TRACK_PAIR_W-1:0] track_pair_s21;
+  logic [NUM_CLUSTERS-1:0][TRACK_PAIRS-1:0][PUPPI_PAIR_W-1:0] puppi_pair_s21;
 
   always_ff @(posedge clk) begin
     if (replay_ctl[5].valid) begin
       for (int unsigned c = 0; c < NUM_CLUSTERS; c++) begin
-        logic [TRACK_ADD_W-1:0] track_add;
-        logic [PUPPI_ADD_W-1:0] puppi_add;
-        track_add = '0;
-        puppi_add = '0;
-        for (int unsigned t = 0; t < NUM_TRACK; t++) begin
-          if (track_link_s20[t].linked && track_link_s20[t].cluster == CLUSTER_INDEX_W'(c)) begin
-            track_add = track_add + TRACK_ADD_W'(replay_track[5][t].pt);
+        for (int unsigned q = 0; q < TRACK_PAIRS; q++) begin
+          logic [TRACK_PAIR_W-1:0] track_pair;
+          logic [PUPPI_PAIR_W-1:0] puppi_pair;
+          track_pair = '0;
+          puppi_pair = '0;
+          for (int unsigned t = 0; t < NUM_TRACK; t++) begin
+            if (t / 2 == q) begin
+              track_pair = track_pair +
+                  (TRACK_PAIR_W'(replay_track[5][t].pt) & {TRACK_PAIR_W{track_hit_s20[t][c]}});
+              puppi_pair = puppi_pair +
+                  (PUPPI_PAIR_W'(pair_term_s20[t][c]) & {PUPPI_PAIR_W{puppi_gate_s20[t][c]}});
+            end
           end
-          if (from_vertex_s20[t]) begin
-            puppi_add = puppi_add + PUPPI_ADD_W'(pair_term_s20[t][c]);
-          end
+          track_pair_s21[c][q] <= track_pair;
+          puppi_pair_s21[c][q] <= puppi_pair;
         end
-        track_add_s21[c] <= track_add;
-        puppi_add_s21[c] <= puppi_add;
       end
     end
   end
@@ -459,30 +479,29 @@ module pjt_pf_link
   // ---------------------------------------------------------------------------
   // Cluster sums
   // ---------------------------------------------------------------------------
-  logic [NUM_CLUSTERS-1:0][TRACK_SUM_W-1:0] track_sum_next;
-  logic [NUM_CLUSTERS-1:0][PUPPI_SUM_W-1:0] puppi_sum_next;
-  logic [NUM_CLUSTERS-1:0][TRACK_SUM_W-1:0] track_sum_q;
-  logic [NUM_CLUSTERS-1:0][PUPPI_SUM_W-1:0] puppi_sum_q;
+  // The accumulators hold every term of a crossing without overflow, and only
+  // the finish register saturates. Because every term is non-negative, this
+  // equals saturating at every add.
+  logic [NUM_CLUSTERS-1:0][TRACK_ACC_W-1:0] track_total;
+  logic [NUM_CLUSTERS-1:0][PUPPI_ACC_W-1:0] puppi_total;
+  logic [NUM_CLUSTERS-1:0][TRACK_ACC_W-1:0] track_acc_q;
+  logic [NUM_CLUSTERS-1:0][PUPPI_ACC_W-1:0] puppi_acc_q;
 
-  // The first add of a crossing can saturate the track sum on its own.
   always_comb begin
     for (int unsigned c = 0; c < NUM_CLUSTERS; c++) begin
-      logic [TRACK_ADD_W:0] track_wide;
-      logic [PUPPI_SUM_W:0] puppi_wide;
-      track_wide = (TRACK_ADD_W + 1)'(link_sort_ctl_s21.first ? '0 : track_sum_q[c]) +
-          (TRACK_ADD_W + 1)'(track_add_s21[c]);
-      puppi_wide = (PUPPI_SUM_W + 1)'(link_sort_ctl_s21.first ? '0 : puppi_sum_q[c]) +
-          (PUPPI_SUM_W + 1)'(puppi_add_s21[c]);
-      track_sum_next[c] = (track_wide > (TRACK_ADD_W + 1)'(TRACK_SUM_MAX)) ?
-          TRACK_SUM_MAX : track_wide[TRACK_SUM_W-1:0];
-      puppi_sum_next[c] = puppi_wide[PUPPI_SUM_W] ? '1 : puppi_wide[PUPPI_SUM_W-1:0];
+      track_total[c] = link_sort_ctl_s21.first ? '0 : track_acc_q[c];
+      puppi_total[c] = link_sort_ctl_s21.first ? '0 : puppi_acc_q[c];
+      for (int unsigned q = 0; q < TRACK_PAIRS; q++) begin
+        track_total[c] = track_total[c] + TRACK_ACC_W'(track_pair_s21[c][q]);
+        puppi_total[c] = puppi_total[c] + PUPPI_ACC_W'(puppi_pair_s21[c][q]);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (link_sort_ctl_s21.valid) begin
-      track_sum_q <= track_sum_next;
-      puppi_sum_q <= puppi_sum_next;
+      track_acc_q <= track_total;
+      puppi_acc_q <= puppi_total;
     end
   end
 
@@ -513,8 +532,12 @@ module pjt_pf_link
 
   always_ff @(posedge clk) begin
     if (finish_sum_load) begin
-      finish_track_sum_q  <= track_sum_next;
-      finish_puppi_sum_q  <= puppi_sum_next;
+      for (int unsigned c = 0; c < NUM_CLUSTERS; c++) begin
+        finish_track_sum_q[c] <= (track_total[c][TRACK_ACC_W-1:TRACK_SUM_W] != '0) ?
+            '1 : track_total[c][TRACK_SUM_W-1:0];
+        finish_puppi_sum_q[c] <= (puppi_total[c][PUPPI_ACC_W-1:PUPPI_SUM_W] != '0) ?
+            '1 : puppi_total[c][PUPPI_SUM_W-1:0];
+      end
       link_puppi_xing_s33 <= link_sort_ctl_s21.xing;
     end
   end

@@ -38,7 +38,9 @@ module pjt_pf_link_checker
     input logic [NUM_TRACK-1:0][CALO_JETS*NUM_CALO-1:0][DR2_W-1:0] pair_dr2_s17,
     input logic [NUM_TRACK-1:0][CLUSTER_INDEX_W:0] track_link_s19,
     input logic [NUM_TRACK-1:0][CLUSTER_INDEX_W:0] track_link_s20,
-    input logic [NUM_TRACK-1:0] from_vertex_s20
+    input logic [NUM_TRACK-1:0] from_vertex_s20,
+    input logic [NUM_TRACK-1:0][CALO_JETS*NUM_CALO-1:0] puppi_gate_s20,
+    input logic [NUM_TRACK-1:0][CALO_JETS*NUM_CALO-1:0] track_hit_s20
 );
 
   localparam int unsigned NUM_CLUSTERS = CALO_JETS * NUM_CALO;
@@ -246,6 +248,17 @@ module pjt_pf_link_checker
       replay_ctl[4].valid && link_s19[t].linked |-> link_s19[t].cluster < CLUSTER_INDEX_W'(NUM_CLUSTERS))
     else $error("track %0d linked past the last cluster", t);
 
+    a_hit_is_link :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      replay_ctl[5].valid |-> track_hit_s20[t] == (link_s20[t].linked ?
+        (CALO_JETS * NUM_CALO)'(1) << link_s20[t].cluster : '0))
+    else $error("cluster hits of track %0d do not match its link", t);
+
+    a_gate_copies :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      replay_ctl[5].valid |-> puppi_gate_s20[t] == {(CALO_JETS * NUM_CALO) {from_vertex_s20[t]}})
+    else $error("a from-vertex copy of track %0d differs", t);
+
     a_cand_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
       link_sort_ctl_s21.valid && !link_sort_cand_s21[t].valid |-> link_sort_cand_s21[t] == '0)
@@ -344,5 +357,7 @@ bind pjt_pf_link pjt_pf_link_checker #(
     .pair_dr2_s17             (pair_dr2_s17),
     .track_link_s19           (track_link_s19),
     .track_link_s20           (track_link_s20),
-    .from_vertex_s20          (from_vertex_s20)
+    .from_vertex_s20          (from_vertex_s20),
+    .puppi_gate_s20           (puppi_gate_s20),
+    .track_hit_s20            (track_hit_s20)
 );
