@@ -6,7 +6,8 @@ PF_F       = rtl/build_pf.f
 PF_CHECK_F = rtl/checkers_pf.f
 PF_TOP     = pjt_pf_top
 
--include dv/pf_unit.mk
+include dv/pf_unit.mk
+include dv/pf_system.mk
 
 # Supported sizes as NAME:NUM_CALO:NUM_TRACK
 PF_SIZES = default:2:2 small:1:1 large:4:4
@@ -47,9 +48,11 @@ pf-model: venv
 PF_TEST_PATH = dv/tests/pf_top
 
 # Test modules as THEME:SIZES
-PF_TOP_THEMES =
+PF_TOP_THEMES = random:default,small,large latency:default,small,large throughput:default,large \
+                review:default,small,large errors:default,small,large \
+                registers:default,small,large reset:default,small
 
-PF_TEST_TARGETS = pf-model $(PF_UNIT_TEST_TARGETS) \
+PF_TEST_TARGETS = pf-model pf-system $(PF_UNIT_TEST_TARGETS) \
                   $(foreach entry,$(PF_TOP_THEMES),\
                     $(foreach size,$(subst $(comma), ,$(lastword $(subst :, ,$(entry)))),\
                       pf-top-$(firstword $(subst :, ,$(entry)))-$(size)))
