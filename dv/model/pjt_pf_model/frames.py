@@ -118,13 +118,24 @@ def typed(kind, payload):
     return (kind << TYPE_SHIFT) | payload
 
 
-def crc16_bytes(data, crc=CRC_INIT):
-    """CRC-16 with polynomial 0x1021, no reflection and no final XOR (3.2)."""
-    for byte in bytes(data):
-        crc ^= byte << 8
+def crc16_byte_table():
+    table = []
+    for byte in range(256):
+        crc = byte << 8
         for _ in range(8):
             crc = ((crc << 1) ^ CRC_POLY) if crc & 0x8000 else crc << 1
             crc &= 0xFFFF
+        table.append(crc)
+    return table
+
+
+CRC_TABLE = crc16_byte_table()
+
+
+def crc16_bytes(data, crc=CRC_INIT):
+    """CRC-16 with polynomial 0x1021, no reflection and no final XOR (3.2)."""
+    for byte in bytes(data):
+        crc = ((crc << 8) & 0xFFFF) ^ CRC_TABLE[(crc >> 8) ^ byte]
     return crc
 
 

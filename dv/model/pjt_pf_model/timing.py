@@ -133,6 +133,83 @@ def value_at(changes, cycle, default=0):
     return value
 
 
+class TimerState:
+    """Step-wise lock, marker acceptance and drain of 4.1, 4.2 and 4.5.
+
+    Each cycle is taken as start(), then resync() when a resync write
+    completes in it, then marker() when its marker is seen.
+    """
+
+    def __init__(self):
+        self.locked = False
+        self.lock_marker = None
+        self.lock_target = None
+        self.pending_target = None
+        self.next_start = None
+        self.next_bc = 0
+        self.delay = 0
+        self.drain_start = -1
+        self.drain_end = -2
+
+    def draining(self, cycle):
+        return self.drain_start <= cycle <= self.drain_end
+
+    def marker_pending(self):
+        """A locking or accepted marker waits for its crossing (8.2)."""
+        return self.lock_marker is not None or self.lock_target is not None or self.pending_target is not None
+
+    def start(self, cycle, align_delay):
+        """(bc, orbit_start, locks) of a crossing starting in this cycle, or None.
+
+        align_delay is the register value seen in this cycle, sampled in the
+        cycle after a locking marker.
+        """
+        if self.lock_marker is not None and cycle == self.lock_marker + 1:
+            self.delay = align_delay
+            self.lock_target = cycle + self.delay
+
+        if self.lock_target == cycle:
+            self.locked = True
+            self.lock_marker = self.lock_target = None
+            bc, orbit_start, locks = 0, True, True
+        elif self.locked and self.next_start == cycle:
+            locks = False
+            if self.pending_target == cycle:
+                self.pending_target = None
+                bc, orbit_start = 0, True
+            else:
+                bc, orbit_start = self.next_bc, False
+        else:
+            return None
+        self.next_start = cycle + CROSSING_CLOCKS
+        self.next_bc = (bc + 1) % BC_MODULO
+        return bc, orbit_start, locks
+
+    def resync(self, cycle):
+        """Drop every pending start and drain from the next cycle (4.5)."""
+        self.locked = False
+        self.lock_marker = self.lock_target = self.pending_target = self.next_start = None
+        self.drain_start, self.drain_end = cycle + 1, cycle + DRAIN_CYCLES
+
+    def marker(self, cycle):
+        """Take a marker; True when it is an orbit error."""
+        if self.draining(cycle):
+            return False
+        if not self.locked:
+            if self.lock_marker is None and self.lock_target is None:
+                self.lock_marker = cycle
+                return False
+            return True
+        target = cycle + 1 + self.delay
+        offset = target - self.next_start
+        bc = (self.next_bc + offset // CROSSING_CLOCKS) % BC_MODULO
+        if offset >= 0 and offset % CROSSING_CLOCKS == 0 and bc % SLOTS == 0 and bc >= ORBIT_MIN_BC:
+            if self.pending_target is None:
+                self.pending_target = target
+                return False
+        return True
+
+
 class CrossingTimer:
     """Lock, marker acceptance, apply, resync and drain of 4.1 to 4.5 and 8.3.
 
@@ -151,64 +228,23 @@ class CrossingTimer:
 
     def run(self, cycles):
         result = TimerResult()
-        locked = False
-        lock_marker = None
-        lock_target = None
-        pending_target = None
-        next_start = None
-        next_bc = 0
-        delay = 0
-        drain_start, drain_end = -1, -2
-
+        state = TimerState()
         for cycle in range(cycles):
-            # Delay sampled in the cycle after a locking marker
-            if lock_marker is not None and cycle == lock_marker + 1:
-                delay = value_at(self.align_delay, cycle)
-                lock_target = cycle + delay
-
-            # Crossing start
-            start = None
-            if lock_target == cycle:
-                locked = True
-                lock_marker = lock_target = None
-                start = (0, True)
-                result.locks.append(cycle)
-            elif locked and next_start == cycle:
-                if pending_target == cycle:
-                    pending_target = None
-                    start = (0, True)
-                else:
-                    start = (next_bc, False)
+            start = state.start(cycle, value_at(self.align_delay, cycle))
             if start is not None:
-                bc, orbit_start = start
+                bc, orbit_start, locks = start
+                if locks:
+                    result.locks.append(cycle)
                 if orbit_start and not value_at(self.apply_hold, cycle):
                     self.epoch ^= 1
                     result.applies.append(cycle)
                 result.crossings.append(Crossing(cycle, bc, orbit_start, self.epoch))
-                next_start = cycle + CROSSING_CLOCKS
-                next_bc = (bc + 1) % BC_MODULO
 
             # Resync drops every pending start and the marker of its own cycle
             if cycle in self.resyncs:
-                locked = False
-                lock_marker = lock_target = pending_target = next_start = None
-                drain_start, drain_end = cycle + 1, cycle + DRAIN_CYCLES
+                state.resync(cycle)
                 continue
 
-            # Marker
-            if cycle not in self.markers or drain_start <= cycle <= drain_end:
-                continue
-            if not locked:
-                if lock_marker is None and lock_target is None:
-                    lock_marker = cycle
-                else:
-                    result.orbit_errors.append(cycle + ORBIT_RECORD)
-                continue
-            target = cycle + 1 + delay
-            offset = target - next_start
-            bc = (next_bc + offset // CROSSING_CLOCKS) % BC_MODULO
-            if offset % CROSSING_CLOCKS == 0 and bc % SLOTS == 0 and bc >= ORBIT_MIN_BC and pending_target is None:
-                pending_target = target
-            else:
+            if cycle in self.markers and state.marker(cycle):
                 result.orbit_errors.append(cycle + ORBIT_RECORD)
         return result
