@@ -249,6 +249,12 @@ written as follows:
   slot. Track beat k + 1 writes track k of the slot. A trailer with a
   matching CRC sets the good flag.
 
+A track slot is also open from its header until its frame ends. The header
+opens it, and the frame's end closes it: a trailer (with a matching CRC or
+not), or a framing error of the frame, at the pins in cycle c closes it so
+that a read sees it closed from cycle c + 3. A header and a close of one
+slot in one cycle leave it open.
+
 A write made from a beat at the pins in cycle c is seen by a read in cycle
 c + 2 and later, except the good flag set by a track trailer at the pins in
 cycle c, which is seen from cycle c + 3. So the last beat of either kind at
@@ -259,8 +265,8 @@ of every crossing that it checks, so a slot is never taken as good for two
 crossings. A clear of the read side and a set of the good flag that meet in
 one cycle leave the flag clear. A clear of the read side and a header write
 that meet in one cycle leave the header's tag valid. Reset clears every tag
-valid bit and good flag, and so does the end of a drain (4.5), in the
-cycle after the last drain cycle, where a buffer write is lost. The jets
+valid bit, good flag and open slot, and so does the end of a drain (4.5),
+in the cycle after the last drain cycle, where a buffer write is lost. The jets
 and tracks of a slot are not reset, and a slot never written since reset is
 read as bad.
 
@@ -311,7 +317,7 @@ Cycle                       Action
 s + 1                       First check of every track link: the slot's tag is
                             valid and equals b
 s + 1 + k, k = 0 to 11      Track k of every track link read
-s + 7                       First check of every calorimeter input: the slot's
+s + 6                       First check of every calorimeter input: the slot's
                             tag is valid and equals b
 s + 7 + j, j = 0 to 5       Jet j of every calorimeter input read
 s + 13                      Second check of every input of both kinds, then the
@@ -344,11 +350,11 @@ Track link             s - 44               s - 3                s + 10 (trailer
 Calorimeter input      s - 44               s + 4                s + 10 (jet beat 6)
 =====================  ===================  ===================  ============================
 
-A later header fails a check of crossing b (its trailer or its last jet
-beat is not seen by the check in cycle s + 13, or its tag or first beats are
-not written by the first check and the first read). An earlier header is
-overwritten by the header of crossing b + 4 before the check in cycle
-s + 13. Both are alignment errors. At the late edge of both windows the
+A later calorimeter header is not yet written at the first check in cycle
+s + 6. A later track header passes both tag checks, but its frame is still
+open in cycle s + 13 (3.4). An earlier header of either kind is overwritten
+by the header of crossing b + 4 before the check in cycle s + 13. All three
+are alignment errors. At the late edge of both windows the
 last beat of the frame is at the pins in cycle s + 10, so both kinds are
 checked in the one cycle s + 13, and the latency (9) is the same whichever
 kind of input is latest. The minimum alignment delay for a given skew
@@ -390,7 +396,7 @@ of the following, whether it is masked or not:
 
 * an alignment error, in the input's ALIGN_COUNT and ALIGN_STICKY bit, when
   its first check fails or, in cycle s + 13, its tag is not valid or differs
-  from b;
+  from b or (track link) its frame is still open;
 * an upstream-empty frame (calorimeter inputs only), in UPSTREAM_COUNT and
   UPSTREAM_STICKY, when both checks pass, the good flag is set and EMPTY is
   set;

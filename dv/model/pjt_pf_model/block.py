@@ -10,7 +10,17 @@ from .frames import decode_jet_beat, decode_track_word, encode_output_frame
 from .receivers import CRC, ClusterReceiver, TrackReceiver
 from .registers import ADDR_MASK, CONTROL, CONTROL_COUNTER_CLEAR, CONTROL_RESYNC, RegisterModel, control_pulses
 from .registers import STATUS_DRAINING, STATUS_EPOCH, STATUS_LOCKED, STATUS_MARKER_PENDING
-from .timing import CALO_FIRST_CHECK, DRAIN_CYCLES, ERROR_RECORD, ORBIT_RECORD, SECOND_CHECK, SLOTS, TRACK_FIRST_CHECK
+from .timing import (
+    CALO_FIRST_CHECK,
+    DRAIN_CYCLES,
+    ERROR_RECORD,
+    JET_READ,
+    ORBIT_RECORD,
+    SECOND_CHECK,
+    SLOTS,
+    TRACK_FIRST_CHECK,
+    TRACK_READ,
+)
 from .timing import TimerState, header_cycle
 
 ALIGN_DELAY_ADDR = 0x014
@@ -332,12 +342,12 @@ class Block:
                 crossing.calo_first = [self.tag_matches(receiver, crossing.bc) for receiver in self.calo]
 
             # Entry reads, absent for a masked input or a failed first check
-            k = clock - TRACK_FIRST_CHECK
+            k = clock - TRACK_READ
             if 0 <= k < TRACKS:
                 for t, receiver in enumerate(self.track):
                     if crossing.track_first[t] and not (bank.track_mask >> t) & 1:
                         crossing.tracks[t][k] = decode_track_word(receiver.slots[slot].entries[k])
-            j = clock - CALO_FIRST_CHECK
+            j = clock - JET_READ
             if 0 <= j < JETS:
                 for p, receiver in enumerate(self.calo):
                     if crossing.calo_first[p] and not (bank.calo_mask >> p) & 1:
@@ -363,7 +373,8 @@ class Block:
             receiver.clear(slot_index)
         for t, receiver in enumerate(self.track):
             slot = receiver.slots[slot_index]
-            aligned = crossing.track_first[t] and self.tag_matches(receiver, crossing.bc)
+            # A frame still open at the check is late
+            aligned = crossing.track_first[t] and self.tag_matches(receiver, crossing.bc) and not slot.open
             if not aligned:
                 self.record(record, "track_align", t)
             if not (aligned and slot.good):

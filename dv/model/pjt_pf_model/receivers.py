@@ -43,6 +43,7 @@ class Slot:
     tag_valid: bool = False
     good: bool = False
     empty: bool = False
+    open: bool = False
     entries: list = field(default_factory=list)
 
 
@@ -65,6 +66,7 @@ class Buffer:
         for slot in self.slots:
             slot.tag_valid = False
             slot.good = False
+            slot.open = False
         self.pending = {}
         self.clears = set()
         self.flushing = False
@@ -86,6 +88,7 @@ class Buffer:
             for slot in self.slots:
                 slot.tag_valid = False
                 slot.good = False
+                slot.open = False
             return
 
         headers = {index for action, index, _ in due if action == "header"}
@@ -95,12 +98,15 @@ class Buffer:
                 slot.tag, slot.empty, clear_entry = value
                 slot.tag_valid = True
                 slot.good = False
+                slot.open = value[2] is clear_track_valid
                 slot.entries = [clear_entry(entry) for entry in slot.entries]
             elif action == "entry":
                 position, word = value
                 slot.entries[position] = word
             elif action == "good" and index not in clears and index not in headers:
                 slot.good = True
+            if action in ("good", "close") and index not in headers:
+                slot.open = False
 
         # A header write keeps its tag valid against the read-side clear
         for index in clears:
@@ -262,20 +268,25 @@ class TrackReceiver:
             self.buffer.write(made, "header", self.slot, (bc, False, clear_track_valid))
             return []
 
-        # In a frame
+        # In a frame; an error ends it, closed in the cycle it is recorded
+        closed = cycle + TRACK_GOOD_DELAY
         if not valid:
+            self.buffer.write(closed, "close", self.slot)
             return self.error(cycle, IDLE)
         if self.position <= TRACKS:
             if kind != TYPE_TRACK:
+                self.buffer.write(closed, "close", self.slot)
                 return self.error(cycle, HUNTING)
             self.buffer.write(made, "entry", self.slot, (self.position - 1, data & TRACK_ENTRY_MASK))
             self.beats.append(data)
             self.position += 1
             return []
         if kind != TYPE_TRAILER:
+            self.buffer.write(closed, "close", self.slot)
             return self.error(cycle, HUNTING)
         self.state = IDLE
         if crc16_beats(self.beats) != data & CRC_MASK:
+            self.buffer.write(closed, "close", self.slot)
             return [ReceiverError(CRC, cycle, cycle + ERROR_RECORD)]
         self.buffer.write(cycle + TRACK_GOOD_DELAY, "good", self.slot)
         return []

@@ -187,19 +187,20 @@ def test_silent_input(kind):
         ("track", -44, "good"),
         ("track", -3, "good"),
         ("track", -45, "align"),
-        ("track", -2, "bad"),
-        ("track", -1, "bad"),
+        ("track", -2, "align"),
+        ("track", -1, "align"),
         ("track", 0, "align"),
         ("calo", -44, "good"),
         ("calo", 4, "good"),
         ("calo", -45, "align"),
-        ("calo", 5, "bad"),
+        ("calo", 5, "align"),
         ("calo", 6, "align"),
     ],
 )
 def test_window_edges(kind, offset, outcome):
-    # Input 1 of the kind sends every frame at the offset; a late frame just past
-    # the edge passes both tag checks and fails only on its good flag
+    # Input 1 of the kind sends every frame at the offset. A track frame just past
+    # the edge passes both tag checks but is still open at the check, and a cluster
+    # header just past the edge misses the first check.
     scenario = Scenario(crossings=6)
     if kind == "calo":
         scenario.calo_offset[1] = offset
@@ -214,14 +215,9 @@ def test_window_edges(kind, offset, outcome):
     for b in range(6):
         header = empty_header(b, orbit_start=b == 0, **{f"{kind}_bad": 0b10})
         assert frame_at(result, scenario.header(b)) == [header] + [0] * 13
-    if outcome == "bad":
-        counters(result, CROSSING_COUNT=6, EMPTY_COUNT=6)
-    else:
-        sticky = 0x2 if kind == "calo" else 0x200
-        aligned = verdicts_in_run(scenario)
-        counters(
-            result, CROSSING_COUNT=6, EMPTY_COUNT=6, ALIGN_STICKY=sticky, **{f"{kind.upper()}_ALIGN_COUNT1": aligned}
-        )
+    sticky = 0x2 if kind == "calo" else 0x200
+    aligned = verdicts_in_run(scenario)
+    counters(result, CROSSING_COUNT=6, EMPTY_COUNT=6, ALIGN_STICKY=sticky, **{f"{kind.upper()}_ALIGN_COUNT1": aligned})
 
 
 # -----------------------------------------------------------------------------
