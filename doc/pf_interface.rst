@@ -795,7 +795,7 @@ Charged list merged with the candidates of track k          s + 22 + k
 Neutral group g: energy and alpha code, remainder and       s + 33 + g to s + 36 + g
 weight, weighted pT, cut
 Neutral list merged with group g                            s + 38 + g
-Header beat, candidate beats (at the pins a cycle later)   s + 38 + G, s + 39 + G to s + 51 + G
+Header beat, candidate beats (at the pins a cycle later)    s + 38 + G, s + 39 + G to s + 51 + G
 ==========================================================  ==================
 
 10 Reset
