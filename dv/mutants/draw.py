@@ -26,16 +26,29 @@ SEED = b"pjt mutants draw 1"
 RANDOM_BYTES = 1 << 16
 
 TOTAL = 30
-EXCLUDED = {"pjt_pkg.sv", "pjt_top.sv", "pjt_bdt_pkg.sv", "pjt_bdt_top.sv", "pjt_bdt_mass_table.sv"}
+EXCLUDED = {"pjt_pkg.sv", "pjt_top.sv", "pjt_bdt_pkg.sv", "pjt_bdt_top.sv", "pjt_bdt_mass_table.sv",
+            "pjt_pf_pkg.sv", "pjt_pf_top.sv", "pjt_pf_recip_table.sv"}
 
-# Files of the classifier; every other file belongs to the jet processor
+# Files of the classifier and the correlator; every other file belongs to the
+# jet processor. The shared APB port and counter serve only the correlator.
 CLASSIFIER_PREFIX = "pjt_bdt_"
+CORRELATOR_PREFIX = "pjt_pf_"
+CORRELATOR_SHARED = {"pjt_apb_port.sv", "pjt_counter.sv"}
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "class", "target", "module"]
 
 # -----------------------------------------------------------------------------
 # Units and the test that should catch a fault in each file
 # -----------------------------------------------------------------------------
 UNIT_PREFIXES = [
+    ("pjt_pf_input", "pf_input"),
+    ("pjt_pf_vertex", "pf_vertex"),
+    ("pjt_pf_link", "pf_link"),
+    ("pjt_pf_puppi", "pf_puppi"),
+    ("pjt_pf_sort", "pf_sort"),
+    ("pjt_pf_out", "pf_out"),
+    ("pjt_pf_regs", "pf_regs"),
+    ("pjt_apb_port", "pf_regs"),
+    ("pjt_counter", "pf_regs"),
     ("pjt_bdt_input", "bdt_input"),
     ("pjt_bdt_merge", "bdt_merge"),
     ("pjt_bdt_feature", "bdt_feature"),
@@ -77,6 +90,13 @@ UNIT_TEST = {
     "bdt_score": ("bdt-top-random-default", "test_bdt_random"),
     "bdt_out": ("bdt-top-random-default", "test_bdt_random"),
     "bdt_regs": ("bdt-top-registers-default", "test_bdt_registers"),
+    "pf_input": ("pf-top-errors-default", "test_pf_errors"),
+    "pf_vertex": ("pf-top-random-default", "test_pf_random"),
+    "pf_link": ("pf-unit-link", "test_link"),
+    "pf_puppi": ("pf-top-random-default", "test_pf_random"),
+    "pf_sort": ("pf-top-random-default", "test_pf_random"),
+    "pf_out": ("pf-top-random-default", "test_pf_random"),
+    "pf_regs": ("pf-top-registers-default", "test_pf_registers"),
 }
 
 FILE_TEST = {
@@ -95,6 +115,14 @@ def unit_of(name: str) -> str:
 
 def test_of(name: str) -> tuple[str, str]:
     return FILE_TEST.get(name) or UNIT_TEST[unit_of(name)]
+
+
+def block_of(name: str) -> str:
+    if name.startswith(CLASSIFIER_PREFIX):
+        return "classifier"
+    if name.startswith(CORRELATOR_PREFIX) or name in CORRELATOR_SHARED:
+        return "correlator"
+    return "jet"
 
 
 # -----------------------------------------------------------------------------
@@ -429,7 +457,7 @@ def candidates(block: str) -> dict[str, dict]:
     for path in sorted(RTL.glob("pjt_*.sv")):
         if path.name in EXCLUDED:
             continue
-        if path.name.startswith(CLASSIFIER_PREFIX) != (block == "classifier"):
+        if block_of(path.name) != block:
             continue
         for number, code, line_class in logic_lines(path):
             key = f"{path.name}:{number}"
@@ -496,8 +524,8 @@ def main() -> int:
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--add", type=int, default=0, help="append this many rows to the table")
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
-    parser.add_argument("--block", choices=("jet", "classifier"), default="jet",
-                        help="draw from the lines of this block; the classifier's rows take unit quotas")
+    parser.add_argument("--block", choices=("jet", "classifier", "correlator"), default="jet",
+                        help="draw from the lines of this block; the rows of later blocks take unit quotas")
     arguments = parser.parse_args()
 
     make_random_source()

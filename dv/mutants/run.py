@@ -121,6 +121,9 @@ def command(row: dict, copy: Path, work: Path, seed: str) -> list[str]:
     if target.startswith("bdt-top-") or target.startswith("bdt-unit-"):
         return ["make", "--no-print-directory", target, f"BDT_F={prefix}/build_bdt.f",
                 f"BDT_CHECK_F={prefix}/checkers_bdt.f", f"TEST_DIR={build}/test", f"SEED={seed}"]
+    if target.startswith("pf-top-") or target.startswith("pf-unit-"):
+        return ["make", "--no-print-directory", target, f"PF_F={prefix}/build_pf.f",
+                f"PF_CHECK_F={prefix}/checkers_pf.f", f"TEST_DIR={build}/test", f"SEED={seed}"]
     raise ValueError(f"{row['id']}: unknown target {target}")
 
 
@@ -218,6 +221,18 @@ def write_report(path: Path, results: list[dict], baselines: dict, waivers: dict
 # -----------------------------------------------------------------------------
 # Selection
 # -----------------------------------------------------------------------------
+def base_name(row: dict) -> str:
+    """The unmutated run of a row's test.
+
+    The correlator's targets each name one test module at one size, and its
+    link testbench shares the module name test_link with the jet processor's,
+    so its unmutated runs are named after the target.
+    """
+    if row["target"].startswith("pf-"):
+        return f"base_{row['target']}"
+    return f"base_{row['module']}"
+
+
 def select(units: str, ids: str, first: str) -> tuple[list[dict], list[str], dict]:
     """Return the selected rows, the ids left out and the unmutated runs by id.
 
@@ -230,7 +245,7 @@ def select(units: str, ids: str, first: str) -> tuple[list[dict], list[str], dic
     excluded = [row["id"] for row in rows if row not in selected]
     bases = {}
     for row in selected:
-        name = f"base_{row['module']}"
+        name = base_name(row)
         if name in bases and bases[name]["target"] != row["target"]:
             raise SystemExit(f"{row['module']} runs under two targets, {bases[name]['target']} and {row['target']}")
         bases[name] = {"id": name, "target": row["target"], "module": row["module"]}
@@ -247,7 +262,7 @@ def main() -> int:
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     action = parser.add_mutually_exclusive_group(required=True)
     action.add_argument("--list", action="store_true", help="print the ids of the selected runs, unmutated ones first")
-    action.add_argument("--run", metavar="ID", help="run one row, or the unmutated test base_MODULE")
+    action.add_argument("--run", metavar="ID", help="run one row, or the unmutated test base_MODULE (base_TARGET for the correlator)")
     action.add_argument("--report", action="store_true", help="judge the results of the selected rows")
     parser.add_argument("--units", default="", help="only the rows of these units (space separated)")
     parser.add_argument("--ids", default="", help="only these rows (space separated)")
@@ -270,7 +285,7 @@ def main() -> int:
     if arguments.list:
         order = []
         for row in selected:
-            base = f"base_{row['module']}"
+            base = base_name(row)
             order += [name for name in (base, row["id"]) if name not in order]
         print(" ".join(order))
         return 0
