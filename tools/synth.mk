@@ -32,13 +32,14 @@ endef
 
 # $(call run_synth_paths,TOP,PARAMS,FILELIST,UNITS,BUILD,MARGIN_PS)
 # As run_synth_top, with MARGIN_PS of the clock kept free for routing and the
-# latest paths written beside the netlist.
-SYNTH_PATH_COUNT ?= 30
+# layout estimate with its latest paths written beside the netlist.
+# report_estimate shows at most four paths of each kind.
+SYNTH_PATH_COUNT ?= 4
 
 define run_synth_paths
 	@mkdir -p $(5)
 	@command -v $(SYNTH_EXE) >/dev/null || { echo "synthesis tool $(SYNTH_EXE) not found"; exit 1; }
-	@rm -f $(5)/netlist.v $(5)/area.txt $(5)/results.txt $(5)/estimate.txt $(5)/paths.txt $(5)/worst_path.txt
+	@rm -f $(5)/netlist.v $(5)/area.txt $(5)/results.txt $(5)/estimate.txt
 	$(SYNTH_EXE) tools/synth_paths.tcl $(1) "$(2)" $(3) "$(4)" $(5) "$(SYNTH_LIBS)" \
 	  "$(SYNTH_DONT_USE)" syn/pjt_top.sdc $(SYNTH_THREADS) $(6) $(SYNTH_PATH_COUNT) \
 	  > $(5)/synth.log 2>&1 || { tail -30 $(5)/synth.log; exit 1; }

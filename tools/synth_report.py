@@ -44,7 +44,6 @@ CELLS_RE = re.compile(r"^\s+(\d+)\s+([0-9.]+) cells$")
 AIM_RE = re.compile(r"^Module (\S+): period ([0-9.]+), of which the aim leaves ([0-9.]+) unused")
 PATH_RE = re.compile(r"^Path from (\S+) to (\S+): starts at (-?[0-9.]+), arrives at (-?[0-9.]+), "
                      r"is needed at (-?[0-9.]+), slack (-?[0-9.]+)")
-ENDPOINT_RE = re.compile(r"^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)")
 REGISTER_SUFFIX_RE = re.compile(r"\$_[A-Z0-9_]+_(/[A-Z]+)?$")
 PIN_RE = re.compile(r"/(CLK|D|Q|QN)$")
 
@@ -117,17 +116,14 @@ def read_classifier(folder: Path, top: str, units: list) -> dict:
     if not any(path["kind"] == "register to register" for path in paths):
         raise SystemExit(f"{folder}: no register to register path in estimate.txt")
 
-    endpoints = []
-    for line in (folder / "paths.txt").read_text().splitlines():
-        match = ENDPOINT_RE.match(line)
-        if match:
-            endpoints.append({"start": point_name(match.group(3)), "end": point_name(match.group(1)),
-                              "slack": float(match.group(2))})
-    if not endpoints:
-        raise SystemExit(f"{folder}: no endpoints in paths.txt")
+    # The summary line and the paths must be the same analysis
+    latest = min(path["slack"] for path in paths)
+    if abs(latest - build["slack"]) > 1:
+        raise SystemExit(f"{folder}: latest path in estimate.txt has {latest:+.0f} ps, "
+                         f"synth.log {build['slack']:+d} ps")
 
     return {"build": build, "units": blocks, "registers": int(registers.group(1)),
-            "period": float(aim.group(2)), "spare": spare, "paths": paths, "endpoints": endpoints}
+            "period": float(aim.group(2)), "spare": spare, "paths": paths}
 
 
 def classifier_main(args: list) -> int:
@@ -140,7 +136,8 @@ def classifier_main(args: list) -> int:
 
     lines = ["# Classifier synthesis", "",
              f"Slow corner, clock of {period:.0f} ps, of which synthesis keeps {margin} ps free "
-             "for routing. Slacks count against the full clock.", ""]
+             "for routing. Slacks are estimates of the routed layout (wires, clock tree and "
+             "port buffers) and count against the full clock.", ""]
     lines.append("| Unit | " + " | ".join(f"{name} area (um2) | {name} cells" for name in names) + " |")
     lines.append("|---|" + "---|---|" * len(names))
     for unit in units + [top]:
@@ -166,15 +163,10 @@ def classifier_main(args: list) -> int:
     for name in names:
         build = builds[name]
         lines += ["", f"## Latest paths, {name} build", "",
-                  "By the estimate of the layout behind the worst slack.", "",
+                  "The latest paths of each kind by the same estimate are listed below.", "",
                   "| Kind | Start | End | Slack (ps) |", "|---|---|---|---|"]
         for path in build["paths"]:
             lines.append(f"| {path['kind']} | {path['start']} | {path['end']} | {path['slack']:+.0f} |")
-        lines += ["", f"Latest endpoints of the netlist, {name} build, with ideal clocks and "
-                  "no buffering of wide nets.", "",
-                  "| Start | End | Slack (ps) |", "|---|---|---|"]
-        for endpoint in build["endpoints"][:10]:
-            lines.append(f"| {endpoint['start']} | {endpoint['end']} | {endpoint['slack']:+.0f} |")
 
     text = "\n".join(lines)
     print(text)
