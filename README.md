@@ -287,7 +287,7 @@ engines.
 | Tree ensemble against the ONNX runtime's tree ensemble operator | score equal bit for bit on about 8,000 feature vectors | all | `make test` (`bdt-model`) |
 | Two jet processors (cluster and tag builds) feeding a two-input classifier | every decision beat equal to the two models chained, two runs of three orbits | all | `make test` (`bdt-system`) |
 | Cell area, slow corner | 23,880 um2 at (4, 4), 45,901 um2 at (8, 8) | | `make synth-bdt` |
-| Worst setup slack at 1,786 ps, before placement, 100 ps kept free for routing | +122 ps at (4, 4), +101 ps at (8, 8) | 0 | `make synth-bdt` |
+| Worst setup slack at 1,786 ps before placement, by the synthesis estimate of the routed layout, 100 ps kept free for routing | +122 ps at (4, 4), +101 ps at (8, 8) | 0 | `make synth-bdt` |
 | Routed layouts with every net routed, no DRC violation and no negative slack at either corner | 8 of 8 | all | `make pnr-layout-bdt` and `make pnr-check-bdt` |
 | Routed netlists proved equal to their RTL | 7 of 8, and the whole block with its reset synchronizer boxed (known issues) | all | `make pnr-equiv-bdt`, `make pnr-equiv-box-pjt_bdt_top_p2e1` |
 | Synthesized netlist at (4, 4), `test_bdt_jets` against the model | 2 of 2 tests passed, 51 and 55 decision beats equal to the model, latency 41 | all | `make gate-sim-bdt` |
@@ -344,7 +344,7 @@ below. None of them is a known data corruption or hang.
 | The decision beat proof is bounded | Depth 150 from reset, which covers a lock, a resync with crossings in flight, the drain and a second lock. The unbounded proof did not converge. |
 | Some mutant proofs cover less than the whole unit | m42 is proved on the valid flag and the crossing context of the changed register only, because the proof of its jets and sums did not finish. m37 and m42 are proved at four inputs and m33 at engine 0, and m33 uses a model of the RAM wrapper. |
 | Coverage is measured at (4, 4) only | The large size adds one branch, an arm of the merge output taken only with five or more inputs, which is excluded with that reason and checked by the simulator tests at (8, 8). |
-| Thinnest layout margin | The feature unit's mass product after the bank's shift select has +50 ps at the slow corner in its unit layout. Before placement, an ideal-clock check of the synthesized netlist shows the MHT multipliers at (8, 8) up to 42 ps short, and the unit layout at eight inputs meets the clock with +123 ps. The block has not been laid out whole at (4, 4). |
+| Thinnest layout margin | The feature unit's mass product after the bank's shift select has +50 ps at the slow corner in its unit layout. The MHT multipliers are the latest paths of the merge unit layout at eight inputs (+123 ps). An ideal-clock check of the synthesized netlist had shown them up to 42 ps short at (8, 8), but that check charges about twice the routed wire load, and the merge module of the same netlist routes with +162 ps (`tools/README.rst`), so the flow now reports the synthesis estimate alone. The block has not been laid out whole at (4, 4). |
 | Gate-level checks run without timing | The synthesized netlist runs with the typical-corner cell models and no delays. |
 | Some expected values in directed tests come from the testbench's own feature estimate | The score checks of the value tests compute the features with the testbench's estimate, not with an independent model. Every beat is also compared with the reference model. |
 | The register file and the counters repeat the jet processor's APB access logic and counter blocks | The jet processor is released and keeps its RTL, so no shared module was made. |
