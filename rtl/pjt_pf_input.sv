@@ -89,8 +89,8 @@ module pjt_pf_input
   // ---------------------------------------------------------------------------
   // Drain flush
   // ---------------------------------------------------------------------------
-  // Every tag and good flag is cleared in the cycle after the last drain
-  // cycle. A resync inside a drain restarts it, so only its end flushes.
+  // Every tag, good flag and open flag is cleared in the cycle after the last
+  // drain cycle. A resync inside a drain restarts it, so only its end flushes.
   logic draining_q;
   logic timer_rx_flush;
 
@@ -139,6 +139,7 @@ module pjt_pf_input
   logic      [NUM_TRACK-1:0][   PF_SLOTS-1:0][BC_W-1:0] rx_read_track_tag;
   logic      [NUM_TRACK-1:0][   PF_SLOTS-1:0]           rx_read_track_tag_valid;
   logic      [NUM_TRACK-1:0][   PF_SLOTS-1:0]           rx_read_track_good;
+  logic      [NUM_TRACK-1:0][   PF_SLOTS-1:0]           rx_read_track_open;
   in_track_t [NUM_TRACK-1:0]                            rx_read_track;
   logic      [ PF_SLOTS-1:0][LINK_TRACKS-1:0]           read_rx_track_select;
 
@@ -154,6 +155,7 @@ module pjt_pf_input
         .rx_read_tag          (rx_read_track_tag[t]),
         .rx_read_tag_valid    (rx_read_track_tag_valid[t]),
         .rx_read_good         (rx_read_track_good[t]),
+        .rx_read_open         (rx_read_track_open[t]),
         .rx_read_track        (rx_read_track[t]),
         .rx_regs_framing_error(input_regs_track_framing_error[t]),
         .rx_regs_crc_error    (input_regs_track_crc_error[t])
@@ -178,6 +180,7 @@ module pjt_pf_input
       .rx_read_track_tag             (rx_read_track_tag),
       .rx_read_track_tag_valid       (rx_read_track_tag_valid),
       .rx_read_track_good            (rx_read_track_good),
+      .rx_read_track_open            (rx_read_track_open),
       .rx_read_track                 (rx_read_track),
       .regs_bank                     (regs_bank),
       .read_rx_jet_select            (read_rx_jet_select),

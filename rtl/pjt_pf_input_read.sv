@@ -29,6 +29,7 @@ module pjt_pf_input_read
     input  logic        [NUM_TRACK-1:0][   PF_SLOTS-1:0][BC_W-1:0] rx_read_track_tag,
     input  logic        [NUM_TRACK-1:0][   PF_SLOTS-1:0]           rx_read_track_tag_valid,
     input  logic        [NUM_TRACK-1:0][   PF_SLOTS-1:0]           rx_read_track_good,
+    input  logic        [NUM_TRACK-1:0][   PF_SLOTS-1:0]           rx_read_track_open,
     input  in_track_t   [NUM_TRACK-1:0]                            rx_read_track,
     // Only the masks, eta offsets and track cuts of the banks are used here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -49,6 +50,7 @@ module pjt_pf_input_read
 );
 
   localparam logic [RING_W-1:0] RING_TRACK_LAST = RING_W'(LINK_TRACKS - 1);
+  localparam logic [RING_W-1:0] RING_CALO_CHECK = RING_W'(JET_READ_CYCLE - 2);
   localparam logic [RING_W-1:0] RING_JET_FIRST = RING_W'(JET_READ_CYCLE - 1);
   localparam logic [RING_W-1:0] RING_JET_LAST = RING_W'(JET_READ_CYCLE + CALO_JETS - 2);
   localparam logic [RING_W-1:0] RING_CHECK = RING_W'(CHECK_CYCLE - 1);
@@ -60,9 +62,11 @@ module pjt_pf_input_read
   // Crossing phase
   // ---------------------------------------------------------------------------
   // Ring r of the timer stands here in s(b) + 1 + r. Rings 0 to 11 read the
-  // tracks, rings 6 to 11 the jets and ring 12 is the second check.
+  // tracks, ring 5 is the first calorimeter check, rings 6 to 11 read the jets
+  // and ring 12 is the second check.
   logic                                        track_read_s1;
   logic                                        track_first_s1;
+  logic                                        calo_check_s6;
   logic                                        jet_read_s7;
   logic                                        jet_first_s7;
   logic                                        check_s13;
@@ -74,6 +78,7 @@ module pjt_pf_input_read
 
   assign track_read_s1 = timer_read_ctl_s1.valid && (timer_read_ctl_s1.ring <= RING_TRACK_LAST);
   assign track_first_s1 = timer_read_ctl_s1.valid && (timer_read_ctl_s1.ring == '0);
+  assign calo_check_s6 = timer_read_ctl_s1.valid && (timer_read_ctl_s1.ring == RING_CALO_CHECK);
   assign jet_read_s7 = timer_read_ctl_s1.valid && (timer_read_ctl_s1.ring >= RING_JET_FIRST) &&
       (timer_read_ctl_s1.ring <= RING_JET_LAST);
   assign jet_first_s7 = timer_read_ctl_s1.valid && (timer_read_ctl_s1.ring == RING_JET_FIRST);
@@ -108,6 +113,7 @@ module pjt_pf_input_read
   logic [NUM_TRACK-1:0][BC_W-1:0] track_tag;
   logic [NUM_TRACK-1:0]           track_tag_valid;
   logic [NUM_TRACK-1:0]           track_good;
+  logic [NUM_TRACK-1:0]           track_open;
   logic [ NUM_CALO-1:0]           calo_tag_match;
   logic [NUM_TRACK-1:0]           track_tag_match;
 
@@ -130,10 +136,12 @@ module pjt_pf_input_read
       track_tag[t]       = '0;
       track_tag_valid[t] = 1'b0;
       track_good[t]      = 1'b0;
+      track_open[t]      = 1'b0;
       for (int s = 0; s < PF_SLOTS; s++) begin
         track_tag[t] = track_tag[t] | (rx_read_track_tag[t][s] & {BC_W{slot_select[s]}});
         track_tag_valid[t] = track_tag_valid[t] | (rx_read_track_tag_valid[t][s] & slot_select[s]);
         track_good[t] = track_good[t] | (rx_read_track_good[t][s] & slot_select[s]);
+        track_open[t] = track_open[t] | (rx_read_track_open[t][s] & slot_select[s]);
       end
       track_tag_match[t] = track_tag_valid[t] && (track_tag[t] == timer_read_ctl_s1.xing.bc);
     end
@@ -143,7 +151,6 @@ module pjt_pf_input_read
   // First checks
   // ---------------------------------------------------------------------------
   logic [ NUM_CALO-1:0] calo_start_match_q;
-  logic [ NUM_CALO-1:0] calo_start_match;
   logic [NUM_TRACK-1:0] track_start_match_q;
   logic [NUM_TRACK-1:0] track_start_match;
 
@@ -152,7 +159,7 @@ module pjt_pf_input_read
       calo_start_match_q  <= '0;
       track_start_match_q <= '0;
     end else begin
-      if (jet_first_s7) begin
+      if (calo_check_s6) begin
         calo_start_match_q <= calo_tag_match;
       end
       if (track_first_s1) begin
@@ -161,7 +168,6 @@ module pjt_pf_input_read
     end
   end
 
-  assign calo_start_match  = jet_first_s7 ? calo_tag_match : calo_start_match_q;
   assign track_start_match = track_first_s1 ? track_tag_match : track_start_match_q;
 
   // ---------------------------------------------------------------------------
@@ -250,7 +256,7 @@ module pjt_pf_input_read
 
   always_comb begin
     for (int p = 0; p < NUM_CALO; p++) begin
-      jet_present_s7[p] = rx_read_jet[p].valid && !read_calo_mask[p] && calo_start_match[p];
+      jet_present_s7[p] = rx_read_jet[p].valid && !read_calo_mask[p] && calo_start_match_q[p];
       jet_eta_sum_s7[p] = PF_ETA_W'(rx_read_jet[p].eta) + read_eta_offset[p];
       cluster_s7[p] = '0;
       if (jet_present_s7[p]) begin
@@ -292,7 +298,7 @@ module pjt_pf_input_read
   assign calo_align_error_s13 = ~calo_start_match_q | ~calo_tag_match;
   assign calo_upstream_empty_s13 = ~calo_align_error_s13 & calo_good & calo_empty;
   assign calo_bad_s13 = calo_align_error_s13 | ~calo_good | calo_empty;
-  assign track_align_error_s13 = ~track_start_match_q | ~track_tag_match;
+  assign track_align_error_s13 = ~track_start_match_q | ~track_tag_match | track_open;
   assign track_bad_s13 = track_align_error_s13 | ~track_good;
 
   assign empty_s13 = |(calo_bad_s13 & ~read_calo_mask) || |(track_bad_s13 & ~read_track_mask);

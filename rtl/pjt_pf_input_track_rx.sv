@@ -17,6 +17,7 @@ module pjt_pf_input_track_rx
     output logic      [ PF_SLOTS-1:0][       BC_W-1:0] rx_read_tag,
     output logic      [ PF_SLOTS-1:0]                  rx_read_tag_valid,
     output logic      [ PF_SLOTS-1:0]                  rx_read_good,
+    output logic      [ PF_SLOTS-1:0]                  rx_read_open,
     output in_track_t                                  rx_read_track,
     output logic                                       rx_regs_framing_error,
     output logic                                       rx_regs_crc_error
@@ -73,6 +74,7 @@ module pjt_pf_input_track_rx
   logic                       track_write;
   logic                       trailer_end;
   logic                       framing_error;
+  logic                       frame_close;
 
   assign beat_header  = beat_valid_q && (beat_type_q == BEAT_HEADER);
   assign beat_track   = beat_valid_q && (beat_type_q == BEAT_TRACK);
@@ -131,6 +133,9 @@ module pjt_pf_input_track_rx
     endcase
   end
 
+  // A stray beat while idle is a framing error with no frame to close
+  assign frame_close = (state_q == RX_FRAME) && (trailer_end || framing_error);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q               <= RX_HUNT;
@@ -188,7 +193,8 @@ module pjt_pf_input_track_rx
   logic [    CRC_W-1:0] crc_beat;
   logic                 crc_match;
   logic                 good_set_q;
-  logic [PF_SLOT_W-1:0] good_slot_q;
+  logic                 close_q;
+  logic [PF_SLOT_W-1:0] end_slot_q;
 
   // The register returns to the initial value on every cycle outside a frame,
   // which keeps the restart select off the front of the XOR trees.
@@ -204,14 +210,16 @@ module pjt_pf_input_track_rx
     if (!rst_n) begin
       crc_q             <= CRC_INIT;
       good_set_q        <= 1'b0;
-      good_slot_q       <= '0;
+      close_q           <= 1'b0;
+      end_slot_q        <= '0;
       rx_regs_crc_error <= 1'b0;
     end else begin
       crc_q             <= (header_write || track_write) ? crc_beat : CRC_INIT;
       good_set_q        <= trailer_end && crc_match;
+      close_q           <= frame_close;
       rx_regs_crc_error <= trailer_end && !crc_match;
-      if (trailer_end) begin
-        good_slot_q <= frame_slot_q;
+      if (frame_close) begin
+        end_slot_q <= frame_slot_q;
       end
     end
   end
@@ -221,11 +229,13 @@ module pjt_pf_input_track_rx
   // ---------------------------------------------------------------------------
   logic [PF_SLOTS-1:0] header_slot;
   logic [PF_SLOTS-1:0] good_slot;
+  logic [PF_SLOTS-1:0] close_slot;
 
   always_comb begin
     for (int s = 0; s < PF_SLOTS; s++) begin
       header_slot[s] = header_write && (beat[PF_SLOT_W-1:0] == PF_SLOT_W'(s));
-      good_slot[s]   = good_set_q && (good_slot_q == PF_SLOT_W'(s));
+      good_slot[s]   = good_set_q && (end_slot_q == PF_SLOT_W'(s));
+      close_slot[s]  = close_q && (end_slot_q == PF_SLOT_W'(s));
     end
   end
 
@@ -233,11 +243,13 @@ module pjt_pf_input_track_rx
   // because the earliest header of crossing b + 4 is written in the cycle of
   // the check of crossing b. The good flag is only set on a valid tag, so a
   // frame whose tag was cleared while it arrived leaves no stray flag behind.
+  // The open flag follows the frame alone. The read-side clear leaves it set.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_read_tag       <= '0;
       rx_read_tag_valid <= '0;
       rx_read_good      <= '0;
+      rx_read_open      <= '0;
     end else begin
       for (int s = 0; s < PF_SLOTS; s++) begin
         if (header_slot[s]) begin
@@ -256,6 +268,14 @@ module pjt_pf_input_track_rx
           rx_read_good[s] <= 1'b0;
         end else if (good_slot[s] && rx_read_tag_valid[s]) begin
           rx_read_good[s] <= 1'b1;
+        end
+
+        if (timer_rx_flush) begin
+          rx_read_open[s] <= 1'b0;
+        end else if (header_slot[s]) begin
+          rx_read_open[s] <= 1'b1;
+        end else if (close_slot[s]) begin
+          rx_read_open[s] <= 1'b0;
         end
       end
     end

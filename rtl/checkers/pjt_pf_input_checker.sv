@@ -29,6 +29,7 @@ module pjt_pf_input_checker
     input logic          [NUM_TRACK-1:0][   PF_SLOTS-1:0][BC_W-1:0] rx_read_track_tag,
     input logic          [NUM_TRACK-1:0][   PF_SLOTS-1:0]           rx_read_track_tag_valid,
     input logic          [NUM_TRACK-1:0][   PF_SLOTS-1:0]           rx_read_track_good,
+    input logic          [NUM_TRACK-1:0][   PF_SLOTS-1:0]           rx_read_track_open,
     input logic          [          1:0][   CALO_MAX-1:0]           bank_calo_mask,
     input logic          [          1:0][  TRACK_MAX-1:0]           bank_track_mask,
     input logic          [ PF_SLOTS-1:0][  CALO_JETS-1:0]           read_rx_jet_select,
@@ -49,6 +50,7 @@ module pjt_pf_input_checker
 );
 
   localparam logic [RING_W-1:0] RING_TRACK_LAST = RING_W'(LINK_TRACKS - 1);
+  localparam logic [RING_W-1:0] RING_CALO_CHECK = RING_W'(JET_READ_CYCLE - 2);
   localparam logic [RING_W-1:0] RING_JET_FIRST = RING_W'(JET_READ_CYCLE - 1);
   localparam logic [RING_W-1:0] RING_JET_LAST = RING_W'(JET_READ_CYCLE + CALO_JETS - 2);
   localparam logic [RING_W-1:0] RING_CHECK = RING_W'(CHECK_CYCLE - 1);
@@ -61,7 +63,7 @@ module pjt_pf_input_checker
 
   logic                 crossing_first;
   logic                 track_read;
-  logic                 jet_first;
+  logic                 calo_first;
   logic                 jet_read;
   logic                 crossing_check;
   logic [PF_SLOT_W-1:0] crossing_slot;
@@ -70,7 +72,7 @@ module pjt_pf_input_checker
 
   assign crossing_first = timer_read_ctl_s1.valid && timer_read_ctl_s1.first;
   assign track_read = timer_read_ctl_s1.valid && (timer_read_ctl_s1.ring <= RING_TRACK_LAST);
-  assign jet_first = timer_read_ctl_s1.valid && (timer_read_ctl_s1.ring == RING_JET_FIRST);
+  assign calo_first = timer_read_ctl_s1.valid && (timer_read_ctl_s1.ring == RING_CALO_CHECK);
   assign jet_read = timer_read_ctl_s1.valid && (timer_read_ctl_s1.ring >= RING_JET_FIRST) &&
       (timer_read_ctl_s1.ring <= RING_JET_LAST);
   assign crossing_check = timer_read_ctl_s1.valid && (timer_read_ctl_s1.ring == RING_CHECK);
@@ -83,9 +85,9 @@ module pjt_pf_input_checker
   // ---------------------------------------------------------------------------
   logic [ NUM_CALO-1:0] calo_tag_ok;
   logic [NUM_TRACK-1:0] track_tag_ok;
+  logic [NUM_TRACK-1:0] track_open;
   logic [ NUM_CALO-1:0] calo_start_ok_q;
   logic [NUM_TRACK-1:0] track_start_ok_q;
-  logic [ NUM_CALO-1:0] calo_start_ok;
   logic [NUM_TRACK-1:0] track_start_ok;
   logic [ NUM_CALO-1:0] calo_zero;
   logic [NUM_TRACK-1:0] track_zero;
@@ -103,6 +105,7 @@ module pjt_pf_input_checker
     for (int t = 0; t < NUM_TRACK; t++) begin
       track_tag_ok[t] = rx_read_track_tag_valid[t][crossing_slot] &&
           (rx_read_track_tag[t][crossing_slot] == timer_read_ctl_s1.xing.bc);
+      track_open[t] = rx_read_track_open[t][crossing_slot];
     end
   end
 
@@ -111,7 +114,7 @@ module pjt_pf_input_checker
       calo_start_ok_q  <= '0;
       track_start_ok_q <= '0;
     end else begin
-      if (jet_first) begin
+      if (calo_first) begin
         calo_start_ok_q <= calo_tag_ok;
       end
       if (crossing_first) begin
@@ -120,9 +123,8 @@ module pjt_pf_input_checker
     end
   end
 
-  assign calo_start_ok = jet_first ? calo_tag_ok : calo_start_ok_q;
   assign track_start_ok = crossing_first ? track_tag_ok : track_start_ok_q;
-  assign calo_zero = calo_mask | ~calo_start_ok;
+  assign calo_zero = calo_mask | ~calo_start_ok_q;
   assign track_zero = track_mask | ~track_start_ok;
 
   always_comb begin
@@ -134,7 +136,7 @@ module pjt_pf_input_checker
           rx_read_calo_empty[p][crossing_slot];
     end
     for (int t = 0; t < NUM_TRACK; t++) begin
-      track_align_error[t] = !track_start_ok_q[t] || !track_tag_ok[t];
+      track_align_error[t] = !track_start_ok_q[t] || !track_tag_ok[t] || track_open[t];
       track_bad[t] = track_align_error[t] || !rx_read_track_good[t][crossing_slot];
     end
   end
@@ -298,8 +300,12 @@ module pjt_pf_input_checker
     else $error("cluster of input %0d not at a cell centre", p);
 
     cov_calo_zeroed_unmasked :
-    cover property (@(posedge clk) disable iff (!rst_n) jet_first && !calo_tag_ok[p] &&
+    cover property (@(posedge clk) disable iff (!rst_n) calo_first && !calo_tag_ok[p] &&
       !calo_mask[p]);
+
+    cov_calo_written_after_check :
+    cover property (@(posedge clk) disable iff (!rst_n) calo_first && !calo_tag_ok[p] ##1
+      calo_tag_ok[p]);
   end
 
   // ---------------------------------------------------------------------------
@@ -399,6 +405,10 @@ module pjt_pf_input_checker
   cover property (@(posedge clk) disable iff (!rst_n)
     crossing_check && (~track_start_ok_q & track_tag_ok) != '0);
 
+  cov_track_open_at_check :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    crossing_check && (track_start_ok_q & track_tag_ok & track_open) != '0);
+
   cov_calo_late_header :
   cover property (@(posedge clk) disable iff (!rst_n)
     crossing_check && (~calo_start_ok_q & calo_tag_ok) != '0);
@@ -440,6 +450,7 @@ bind pjt_pf_input pjt_pf_input_checker #(
     .rx_read_track_tag             (rx_read_track_tag),
     .rx_read_track_tag_valid       (rx_read_track_tag_valid),
     .rx_read_track_good            (rx_read_track_good),
+    .rx_read_track_open            (rx_read_track_open),
     .bank_calo_mask                ({regs_bank[1].calo_mask, regs_bank[0].calo_mask}),
     .bank_track_mask               ({regs_bank[1].track_mask, regs_bank[0].track_mask}),
     .read_rx_jet_select            (read_rx_jet_select),

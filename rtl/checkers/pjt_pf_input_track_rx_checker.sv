@@ -17,6 +17,7 @@ module pjt_pf_input_track_rx_checker
     input logic                                   state_idle,
     input logic                                   state_frame,
     input logic [POSITION_W-1:0]                  position_q,
+    input logic [ PF_SLOT_W-1:0]                  frame_slot_q,
     input logic                                   header_write,
     input logic                                   track_write,
     input logic                                   trailer_end,
@@ -24,12 +25,14 @@ module pjt_pf_input_track_rx_checker
     input logic [  PF_SLOTS-1:0]                  header_slot,
     input logic [  PF_SLOTS-1:0][LINK_TRACKS-1:0] track_slot_write,
     input logic                                   good_set_q,
-    input logic [ PF_SLOT_W-1:0]                  good_slot_q,
+    input logic                                   close_q,
+    input logic [ PF_SLOT_W-1:0]                  end_slot_q,
     input logic [  PF_SLOTS-1:0]                  read_rx_clear,
     input logic                                   timer_rx_flush,
     input logic [  PF_SLOTS-1:0][       BC_W-1:0] rx_read_tag,
     input logic [  PF_SLOTS-1:0]                  rx_read_tag_valid,
     input logic [  PF_SLOTS-1:0]                  rx_read_good,
+    input logic [  PF_SLOTS-1:0]                  rx_read_open,
     input logic                                   rx_regs_framing_error,
     input logic                                   rx_regs_crc_error
 );
@@ -49,17 +52,20 @@ module pjt_pf_input_track_rx_checker
   logic               frame_reported_q;
   logic               state_frame_q;
   logic               frame_pulse;
+  logic               flushed_in_frame_q;
 
   assign frame_pulse = (rx_regs_framing_error || rx_regs_crc_error) && state_frame_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beats_q          <= '0;
-      tracks_q         <= '0;
-      frame_reported_q <= 1'b0;
-      state_frame_q    <= 1'b0;
+      beats_q            <= '0;
+      tracks_q           <= '0;
+      frame_reported_q   <= 1'b0;
+      state_frame_q      <= 1'b0;
+      flushed_in_frame_q <= 1'b0;
     end else begin
-      state_frame_q <= state_frame;
+      state_frame_q      <= state_frame;
+      flushed_in_frame_q <= timer_rx_flush || (flushed_in_frame_q && !header_write);
       if (header_write) begin
         beats_q  <= COUNT_W'(1);
         tracks_q <= '0;
@@ -143,9 +149,33 @@ module pjt_pf_input_track_rx_checker
     a_good_rises_on_set :
     assert property (@(posedge clk) disable iff (!rst_n)
       !rx_read_good[s] ##1 rx_read_good[s] |-> $past(
-        good_set_q && good_slot_q == PF_SLOT_W'(s)
+        good_set_q && end_slot_q == PF_SLOT_W'(s)
     ))
     else $error("good flag of slot %0d set other than by a good frame", s);
+
+    a_header_opens :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      header_slot[s] && !timer_rx_flush |=> rx_read_open[s])
+    else $error("header of slot %0d did not open it", s);
+
+    a_close_applied :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      close_q && end_slot_q == PF_SLOT_W'(s) && !header_slot[s] |=> !rx_read_open[s])
+    else $error("end of the frame in slot %0d did not close it", s);
+
+    a_open_rises_on_header :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !rx_read_open[s] ##1 rx_read_open[s] |-> $past(
+        header_slot[s] && !timer_rx_flush
+    ))
+    else $error("slot %0d opened other than by a header", s);
+
+    a_open_falls_on_close :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rx_read_open[s] ##1 !rx_read_open[s] |-> $past(
+        timer_rx_flush || (close_q && end_slot_q == PF_SLOT_W'(s) && !header_slot[s])
+    ))
+    else $error("slot %0d closed other than by the end of its frame or a flush", s);
 
     a_header_writes_tag :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -167,13 +197,43 @@ module pjt_pf_input_track_rx_checker
 
     cov_good_meets_clear :
     cover property (@(posedge clk) disable iff (!rst_n)
-      good_set_q && good_slot_q == PF_SLOT_W'(s) && read_rx_clear[s]);
+      good_set_q && end_slot_q == PF_SLOT_W'(s) && read_rx_clear[s]);
+
+    cov_header_meets_close :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      header_slot[s] && close_q && end_slot_q == PF_SLOT_W'(s));
+
+    cov_open_at_clear :
+    cover property (@(posedge clk) disable iff (!rst_n) rx_read_open[s] && read_rx_clear[s]);
   end
 
   a_flush_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
-    timer_rx_flush |=> rx_read_tag_valid == '0 && rx_read_good == '0)
-  else $error("flush left a tag or good flag set");
+    timer_rx_flush |=> rx_read_tag_valid == '0 && rx_read_good == '0 && rx_read_open == '0)
+  else $error("flush left a tag, good flag or open flag set");
+
+  // ---------------------------------------------------------------------------
+  // Frame end
+  // ---------------------------------------------------------------------------
+  a_close_on_frame_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    close_q == (good_set_q || rx_regs_crc_error || (rx_regs_framing_error && state_frame_q)))
+  else $error("frame close differs from the trailer and framing results");
+
+  a_close_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) close_q |-> end_slot_q == $past(
+      frame_slot_q
+  ))
+  else $error("frame close not for the slot of the frame");
+
+  // A flush in the middle of a frame closes its slot until the next header
+  a_frame_slot_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_frame && !flushed_in_frame_q |-> rx_read_open[frame_slot_q])
+  else $error("slot of the frame in progress is not open");
+
+  cov_idle_error_no_close :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_regs_framing_error && !state_frame_q);
 
   // ---------------------------------------------------------------------------
   // Cover points
@@ -210,6 +270,7 @@ bind pjt_pf_input_track_rx pjt_pf_input_track_rx_checker #(
     .state_idle           (state_q == RX_IDLE),
     .state_frame          (state_q == RX_FRAME),
     .position_q           (position_q),
+    .frame_slot_q         (frame_slot_q),
     .header_write         (header_write),
     .track_write          (track_write),
     .trailer_end          (trailer_end),
@@ -217,12 +278,14 @@ bind pjt_pf_input_track_rx pjt_pf_input_track_rx_checker #(
     .header_slot          (header_slot),
     .track_slot_write     (track_slot_write),
     .good_set_q           (good_set_q),
-    .good_slot_q          (good_slot_q),
+    .close_q              (close_q),
+    .end_slot_q           (end_slot_q),
     .read_rx_clear        (read_rx_clear),
     .timer_rx_flush       (timer_rx_flush),
     .rx_read_tag          (rx_read_tag),
     .rx_read_tag_valid    (rx_read_tag_valid),
     .rx_read_good         (rx_read_good),
+    .rx_read_open         (rx_read_open),
     .rx_regs_framing_error(rx_regs_framing_error),
     .rx_regs_crc_error    (rx_regs_crc_error)
 );
