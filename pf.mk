@@ -50,7 +50,9 @@ PF_TEST_PATH = dv/tests/pf_top
 # Test modules as THEME:SIZES
 PF_TOP_THEMES = random:default,small,large latency:default,small,large throughput:default,large \
                 review:default,small,large errors:default,small,large \
-                registers:default,small,large reset:default,small
+                registers:default,small,large reset:default,small \
+                windows:default,small,large orbit:default,small config:default,small,large \
+                events:default,small,large cover:default
 
 PF_TEST_TARGETS = pf-model pf-system $(PF_UNIT_TEST_TARGETS) \
                   $(foreach entry,$(PF_TOP_THEMES),\
@@ -65,3 +67,24 @@ pf-top-%-small: venv
 
 pf-top-%-large: venv
 	$(call run_cocotb,$(PF_TOP),-f $(PF_F) -f $(PF_CHECK_F),test_pf_$*,$(PF_TEST_PATH),$(call pf_params,large),$(TEST_DIR)/pf_$*_large,$(SEED),$(PF_EXTRA_$*))
+
+# ------------------------------------------------------------------------------
+# Synthesis
+# ------------------------------------------------------------------------------
+PF_UNITS        = pjt_pf_input pjt_pf_vertex pjt_pf_link pjt_pf_puppi pjt_pf_sort pjt_pf_out \
+                  pjt_pf_regs
+PF_SYNTH_SIZES  = default large
+
+# Time in ps that synthesis leaves free for routing
+PF_SYNTH_MARGIN = 100
+
+.PHONY: synth-pf $(addprefix synth-pf-,$(PF_SYNTH_SIZES))
+
+synth-pf: venv $(addprefix synth-pf-,$(PF_SYNTH_SIZES))
+	$(SYNTH_REPORT) --classifier $(BUILD)/synth $(PF_TOP) $(PF_SYNTH_MARGIN) \
+	  "$(foreach size,$(PF_SYNTH_SIZES),$(size):pf_$(size))" "$(PF_UNITS)" \
+	  pf_summary.md "Correlator synthesis"
+
+$(addprefix synth-pf-,$(PF_SYNTH_SIZES)): synth-pf-%:
+	$(if $(call pf_params,$*),,$(error size $* is not in PF_SIZES))
+	$(call run_synth_paths,$(PF_TOP),$(call pf_params,$*),$(PF_F),$(PF_UNITS),$(BUILD)/synth/pf_$*,$(PF_SYNTH_MARGIN))

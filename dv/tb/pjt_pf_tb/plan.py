@@ -10,11 +10,11 @@ from .stimulus import (ALIGN_DELAY, ALIGN_DELAY_MAX, ALIGN_STICKY, APPLY_HOLD, B
                        CALO_ALIGN_COUNT, CALO_BEATS, CALO_EARLIEST, CALO_FRAMING_COUNT, CALO_HEADER_JUNK,
                        CALO_LATEST, CALO_MASK, CALO_UPSTREAM_COUNT, CONTROL, COUNTER_CLEAR, CRC_STICKY, CROSSING,
                        CROSSING_COUNT, DRAIN_CYCLES, EMPTY_COUNT, ETA_OFFSET, FRAMING_STICKY, ID, JETS, JET_JUNK,
-                       NO_VERTEX_COUNT, OUT_BEATS, OVERFLOW_COUNT, PILEUP_COUNT, RESET_CYCLES, RESET_START, RESYNC,
-                       SHADOW_FIELDS, SIZE, STATUS, SYNC_CYCLES, TRACKS, TRACK_ALIGN_COUNT, TRACK_BEATS,
-                       TRACK_CRC_COUNT, TRACK_EARLIEST, TRACK_FRAMING_COUNT, TRACK_HEADER_JUNK, TRACK_JUNK,
-                       TRACK_LATEST, TRACK_MASK, TRACK_STICKY_SHIFT, TYPE_NONE, UPSTREAM_STICKY, VERSION, WEIGHT,
-                       WEIGHTS, config_writes, header_offset, latency, random_config, random_event, read,
+                       NO_VERTEX_COUNT, ORBIT_ERROR_COUNT, OUT_BEATS, OVERFLOW_COUNT, PILEUP_COUNT, RESET_CYCLES,
+                       RESET_START, RESYNC, SHADOW_FIELDS, SIZE, STATUS, SYNC_CYCLES, TRACKS, TRACK_ALIGN_COUNT,
+                       TRACK_BEATS, TRACK_CRC_COUNT, TRACK_EARLIEST, TRACK_FRAMING_COUNT, TRACK_HEADER_JUNK,
+                       TRACK_JUNK, TRACK_LATEST, TRACK_MASK, TRACK_STICKY_SHIFT, TYPE_NONE, UPSTREAM_STICKY, VERSION,
+                       WEIGHT, WEIGHTS, config_writes, header_offset, latency, random_config, random_event, read,
                        register_offsets, reset_config, seal, write)
 
 # Accesses take a setup cycle and two access cycles
@@ -22,6 +22,9 @@ ACCESS_CYCLES = 3
 
 # Cycles after the last frame before the read-back
 TAIL = 40
+
+# An orbit error is recorded two cycles after its marker
+ORBIT_RECORD = 2
 
 CALO = "calo"
 TRACK = "track"
@@ -133,6 +136,7 @@ class Scenario:
         self.holds = set()
         self.clears = []
         self.markers_extra = []
+        self.orbit_errors = []
         self.resets = []
         self.gaps = []
         self.setup = []
@@ -143,6 +147,7 @@ class Scenario:
         self.lock_cycle = None
         self.end_cycle = None
         self.predictions = []
+        self.steps = None
 
     # -------------------------------------------------------------------------
     # Configuration
@@ -284,6 +289,15 @@ class Scenario:
         self.at(cycle, write(addr, value, label="sticky clear"))
         self.clears.append((cycle + 2, (addr, value)))
 
+    def orbit_error(self, cycle):
+        """A marker in the given cycle that the timer refuses, recorded two cycles later."""
+        self.markers_extra.append(cycle)
+        self.orbit_errors.append(cycle + ORBIT_RECORD)
+
+    def ignored_marker(self, cycle):
+        """A marker that is neither accepted nor an orbit error (resync, drain)."""
+        self.markers_extra.append(cycle)
+
     # -------------------------------------------------------------------------
     # Frames
     # -------------------------------------------------------------------------
@@ -414,6 +428,33 @@ class Scenario:
         """Header of one frame at another offset from s(b), inside the window."""
         self.frame(kind, index, b).offset = offset
 
+    def occupied(self, kind, index, b):
+        """Cycles that frame b of an input holds, with the low cycle that ends a cluster run."""
+        frame = self.frames.get((kind, index, b))
+        if frame is None:
+            return set()
+        first = self.header_cycle(kind, index, b)
+        return set(range(first, first + frame.span + (1 if kind == CALO else 0)))
+
+    def place(self, kind, index, b, offset):
+        """Header of crossing b at any offset from s(b), silencing the neighbours it would meet.
+
+        A header one cycle before the early edge is written after the clear
+        of crossing b - 4 and before its second check, so both crossings
+        lose the input. Returns the silenced crossings.
+        """
+        self.build_frames()
+        self.frame(kind, index, b).offset = offset
+        silenced = []
+        for other in range(max(0, b - 4), min(self.crossings, b + 5)):
+            if other != b and self.occupied(kind, index, other) & self.occupied(kind, index, b):
+                self.frames[(kind, index, other)] = None
+                silenced.append(other)
+        earliest = CALO_EARLIEST if kind == CALO else TRACK_EARLIEST
+        if offset < earliest and b >= 4:
+            self.overrides[(kind, index, b - 4)] = (False, "align")
+        return silenced
+
     # -------------------------------------------------------------------------
     # Verdict and error events
     # -------------------------------------------------------------------------
@@ -475,6 +516,7 @@ class Scenario:
         from pjt_pf_model.frames import encode_output_frame
 
         self.predictions = []
+        self.steps = None
         for b in range(self.crossings) if crossings is None else crossings:
             if not self.alive(b):
                 continue
@@ -524,15 +566,10 @@ class Scenario:
         since = max([first + length for first, length in self.resets if first + length <= cycle], default=0)
 
         # Increments lose to a counter clear in their cycle, and sticky sets win over a clear in theirs
-        steps = []
-        for prediction in self.predictions:
-            steps.append((prediction.header_cycle, 1, "frame", prediction))
-        for when, counter, sticky, bit in self.error_events():
-            steps.append((when, 1, "error", (counter, sticky, bit)))
-        for when, what in self.clears:
-            steps.append((when, 2 if what == "counters" else 0, "clear", what))
+        if self.steps is None:
+            self.steps = self.register_steps()
         values = {}
-        for when, _, kind, item in sorted(steps, key=lambda step: step[:2]):
+        for when, _, kind, item in self.steps:
             if not since <= when < cycle:
                 continue
             if kind == "clear" and item == "counters":
@@ -543,10 +580,24 @@ class Scenario:
             elif kind == "error":
                 counter, sticky, bit = item
                 values[counter] = min(0xFFFF, values.get(counter, 0) + 1)
-                values[sticky] = values.get(sticky, 0) | (1 << bit)
+                if sticky is not None:
+                    values[sticky] = values.get(sticky, 0) | (1 << bit)
             else:
                 self.count_frame(values, item)
         return values
+
+    def register_steps(self):
+        """Counter and sticky events of the run in the order they act."""
+        steps = []
+        for prediction in self.predictions:
+            steps.append((prediction.header_cycle, 1, "frame", prediction))
+        for when, counter, sticky, bit in self.error_events():
+            steps.append((when, 1, "error", (counter, sticky, bit)))
+        for when in self.orbit_errors:
+            steps.append((when, 1, "error", (ORBIT_ERROR_COUNT, None, 0)))
+        for when, what in self.clears:
+            steps.append((when, 2 if what == "counters" else 0, "clear", what))
+        return sorted(steps, key=lambda step: step[:2])
 
     def expected_final(self, cycle):
         """Every mapped register at a read-back with the given first access cycle, after the closing resync."""

@@ -4,8 +4,9 @@
 import cocotb
 
 from common import check_final, check_latency, expect_empty, scenario
-from pjt_pf_tb import run_scenario
-from pjt_pf_tb.stimulus import ALIGN_DELAY, BLOCK_ID, BLOCK_VERSION, ID, SYNC_CYCLES, VERSION, read, write
+from pjt_pf_tb import CALO, TRACK, run_scenario, sizes
+from pjt_pf_tb.stimulus import (ALIGN_DELAY, BLOCK_ID, BLOCK_VERSION, ID, SYNC_CYCLES, TRACK_BEATS, TRACK_EARLIEST,
+                                VERSION, read, reset_config, write)
 
 RESET_LENGTH = 6
 
@@ -84,4 +85,57 @@ async def test_access_during_reset(dut):
     run.checks.append(late_completion(during, BLOCK_VERSION))
     run.checks.append(expect_empty([]))
     run.checks.append(check_final)
+    await run_scenario(dut, run)
+
+
+# -----------------------------------------------------------------------------
+# Reset at beat positions
+# -----------------------------------------------------------------------------
+# (input kind, beat position of rst_n falling, cycles low)
+BEAT_RESETS = (
+    (CALO, 0, 1), (CALO, 3, 2), (CALO, 6, 4), (CALO, 7, 3),
+    (TRACK, 0, 2), (TRACK, 5, 1), (TRACK, 12, 5), (TRACK, 13, 3),
+)
+
+
+@cocotb.test()
+async def test_reset_at_beat_positions(dut):
+    """Resets falling on header, middle, last beat and the cycle after a frame of each kind, in mid-traffic.
+
+    The reset values are kept as the configuration and ALIGN_DELAY is 0, so
+    every lock after a reset uses the same timing without new writes. A read
+    is set up in the first cycle after each reset.
+    """
+    spacing = 32
+    run = scenario(dut, "reset_at_beat_positions", seed=604, crossings=spacing * (len(BEAT_RESETS) + 1), orbit=8,
+                   delay=0, config=reset_config(*sizes(dut)))
+    run.finalize()
+    reads = []
+    for n, (kind, position, length) in enumerate(BEAT_RESETS):
+        b = spacing * (n + 1) - 6
+        index = run.num_calo - 1 if kind == CALO else run.num_track - 1
+        first = run.header_cycle(kind, index, b) + position
+        restart = b + 6 + run.orbit
+        awake = first + length + SYNC_CYCLES
+        assert run.start(restart) + TRACK_EARLIEST > awake + 2 * TRACK_BEATS
+        run.reset(first, length, restart)
+        after = read(ID, label=f"after reset {n}")
+        run.at(first + length, after)
+        reads.append(after)
+    run.checks.append(expect_empty([]))
+    run.checks.append(check_latency(minimum=8 * len(BEAT_RESETS)))
+    run.checks.append(check_final)
+    for op in reads:
+        run.checks.append(late_completion(op, BLOCK_ID))
+
+    def lost(board):
+        """Crossings between each reset and its relock emit no frame."""
+        errors = []
+        for first, restart, _ in run.gaps:
+            seen = sorted(b for b in board.matched if first <= b < restart)
+            if seen:
+                errors.append(f"frames of lost crossings {seen}")
+        return errors
+
+    run.checks.append(lost)
     await run_scenario(dut, run)
