@@ -159,15 +159,15 @@ module pjt_pf_link
     end
   end
 
-  always_comb begin
-    for (int unsigned t = 0; t < NUM_TRACK; t++) begin
-      replay_track[0][t].present = vertex_link_track_s15[t].present;
-      replay_track[0][t].pt      = vertex_link_track_s15[t].pt;
-      replay_track[0][t].eta     = vertex_link_track_s15[t].eta;
-      replay_track[0][t].phi     = vertex_link_track_s15[t].phi;
-      replay_track[0][t].z0      = vertex_link_track_s15[t].z0;
-      replay_track[0][t].charge  = vertex_link_track_s15[t].charge;
-    end
+  // Stage 0 is driven by continuous assignments, as replay_ctl[0] is, so that
+  // the registered stages of the same array take non-blocking ones only.
+  for (genvar t = 0; t < NUM_TRACK; t++) begin : g_replay_fields
+    assign replay_track[0][t].present = vertex_link_track_s15[t].present;
+    assign replay_track[0][t].pt      = vertex_link_track_s15[t].pt;
+    assign replay_track[0][t].eta     = vertex_link_track_s15[t].eta;
+    assign replay_track[0][t].phi     = vertex_link_track_s15[t].phi;
+    assign replay_track[0][t].z0      = vertex_link_track_s15[t].z0;
+    assign replay_track[0][t].charge  = vertex_link_track_s15[t].charge;
   end
 
   for (genvar stage = 1; stage <= TRACK_STAGES; stage++) begin : g_track_stage
