@@ -130,11 +130,13 @@ def classifier_main(args: list) -> int:
     root, top, margin = Path(args[0]), args[1], int(args[2])
     sizes = [entry.split(":") for entry in args[3].split()]
     units = args[4].split()
+    summary = args[5] if len(args) > 5 else "bdt_summary.md"
+    title = args[6] if len(args) > 6 else "Classifier synthesis"
     builds = {name: read_classifier(root / folder, top, units) for name, folder in sizes}
     names = [name for name, _ in sizes]
     period = builds[names[0]]["period"]
 
-    lines = ["# Classifier synthesis", "",
+    lines = [f"# {title}", "",
              f"Slow corner, clock of {period:.0f} ps, of which synthesis keeps {margin} ps free "
              "for routing. Slacks are estimates of the routed layout (wires, clock tree and "
              "port buffers) and count against the full clock.", ""]
@@ -170,7 +172,7 @@ def classifier_main(args: list) -> int:
 
     text = "\n".join(lines)
     print(text)
-    (root / "bdt_summary.md").write_text(text + "\n")
+    (root / summary).write_text(text + "\n")
     failed = [name for name in names if builds[name]["build"]["slack"] < 0]
     if failed:
         print(f"clock missed in: {', '.join(failed)}")
