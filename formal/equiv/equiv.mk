@@ -8,7 +8,7 @@ TAG_SOURCES      = rtl/pjt_tag_schedule.sv rtl/pjt_tag_weights.sv rtl/pjt_tag_op
                    rtl/pjt_tag_mac_array.sv rtl/pjt_tag_combine.sv rtl/pjt_tag_requant.sv rtl/pjt_tag.sv
 
 # The longest first
-EQUIV_PROOFS = m24 m26 m01 m20 m44 m33 m37 m42 m60
+EQUIV_PROOFS = m24 m26 m01 m20 m44 m33 m37 m42 m60 m72 m91
 
 EQUIV_FILES_m24 = $(TAG_SOURCES)
 EQUIV_FILES_m01 = rtl/pjt_link_read.sv
@@ -19,6 +19,8 @@ EQUIV_FILES_m37 = rtl/pjt_bdt_input_read.sv
 EQUIV_FILES_m42 = rtl/pjt_bdt_merge.sv
 EQUIV_FILES_m44 = rtl/pjt_bdt_merge_network.sv
 EQUIV_FILES_m60 = rtl/pjt_bdt_score.sv
+EQUIV_FILES_m72 = rtl/pjt_pf_link.sv
+EQUIV_FILES_m91 = rtl/pjt_pf_vertex.sv
 
 .PHONY: mutant-proofs mutant-copies
 

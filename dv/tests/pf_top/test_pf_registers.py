@@ -5,7 +5,7 @@ import cocotb
 
 from common import check_final, check_latency, expect_empty, expect_headers, expect_responses, scenario
 from pjt_pf_tb import CALO, run_scenario
-from pjt_pf_tb.stimulus import (ALIGN_DELAY, ALIGN_STICKY, APPLY_HOLD, BLOCK_ID, BLOCK_VERSION, CALO_ALIGN_COUNT,
+from pjt_pf_tb.stimulus import (ALIGN_DELAY, ALIGN_STICKY, ALPHA_OFFSET, APPLY_HOLD, BLOCK_ID, BLOCK_VERSION, CALO_ALIGN_COUNT,
                                 CALO_FRAMING_COUNT, CALO_MASK, CONTROL, CROSSING_COUNT, DR2_LINK,
                                 DR2_MIN, DR2_PUPPI, ETA_OFFSET, FRAMING_STICKY, ID, NEUTRAL_MIN, PT_MIN,
                                 QUALITY_MIN, SHADOW_FIELDS, SIZE, STATUS, STATUS_EPOCH, STATUS_LOCKED,
@@ -83,6 +83,8 @@ async def test_refused_writes_and_strobes(dut):
     taken(ETA_OFFSET, 0x7F00, 0x2, 0, "eta offset lane 1 only")
     refused(DR2_LINK, 0x100, 0x2, 64, "dr2 link merged to 320")
     taken(DR2_LINK, 0xFFFF0010, 0xF, 16, "dr2 link with junk above")
+    taken(DR2_PUPPI, 0x40, 0x1, 0x40, "dr2 puppi low lane")
+    taken(ALPHA_OFFSET, 0xFFFFFF05, 0x1, 0x05, "alpha offset low lane")
     taken(VERTEX_MIN, 0, 0x2, 1, "vertex min lane 1")
     taken(VERTEX_MIN, 0x00123456, 0x4, 0x120001, "vertex min lane 2")
     taken(PT_MIN, 0xFFFFFFFF, 0x3, 0x1FFF, "pt min two lanes")
