@@ -2,7 +2,7 @@
 # equiv_box.mk : layout equivalence with the reset synchronizer boxed
 # ==============================================================================
 EQUIV_BOX_BUILD    = $(BUILD)/pnr_equiv_box
-EQUIV_BOX_LAYOUTS  = pjt_top_cluster_r4s6 pjt_bdt_top_p2e1
+EQUIV_BOX_LAYOUTS  = pjt_top_cluster_r4s6 pjt_bdt_top_p2e1 pjt_pf_top_p1t1
 EQUIV_BOX_MODULE   = pjt_reset_sync
 EQUIV_BOX_INSTANCE = u_reset_sync
 EQUIV_BOX_PINS     = CLK=clk,RESETN=rst_n

@@ -107,3 +107,32 @@ gate-sim-bdt: venv
 gate-reset-x-bdt: venv
 	$(bdt_gate_netlist_check)
 	$(call run_sv_tb,pjt_bdt_gate_reset_tb,$(BDT_GATE_FILES) $(BDT_GATE_RESET_TB),$(BDT_GATE_PARAMS),$(BUILD)/gate_reset_x/bdt_$(BDT_GATE_SIZE),$(SEED))
+
+# ------------------------------------------------------------------------------
+# Gate-level simulation of the synthesized correlator
+# ------------------------------------------------------------------------------
+PF_GATE_SIZE     ?= default
+PF_GATE_TEST     ?= test_pf_random
+PF_GATE_NETLIST   = $(BUILD)/synth/pf_$(PF_GATE_SIZE)/netlist.v
+PF_GATE_PARAMS    = $(call pf_params,$(PF_GATE_SIZE))
+PF_GATE_PACKAGES  = rtl/pjt_pkg.sv rtl/pjt_pf_pkg.sv
+PF_GATE_FILES     = $(GATE_MODELS) $(PF_GATE_PACKAGES) $(PF_GATE_NETLIST) $(GATE_SIM_OPTIONS)
+PF_GATE_TOP_TB    = dv/tests/gates/pjt_pf_gate_top.sv
+PF_GATE_RESET_TB  = dv/tests/gates/pjt_pf_gate_reset_tb.sv
+
+.PHONY: gate-sim-pf gate-reset-x-pf
+
+define pf_gate_netlist_check
+	$(if $(PF_GATE_PARAMS),,$(error size $(PF_GATE_SIZE) is not in PF_SIZES))
+	@test -f $(PF_GATE_NETLIST) || { echo "no netlist $(PF_GATE_NETLIST): run make synth-pf"; exit 1; }
+endef
+
+# The netlist runs inside a wrapper that gives it the packed ports of the RTL
+gate-sim-pf: venv
+	$(pf_gate_netlist_check)
+	$(call run_cocotb,pjt_pf_gate_top,$(PF_GATE_FILES) $(PF_GATE_TOP_TB),$(PF_GATE_TEST),$(PF_TEST_PATH),$(PF_GATE_PARAMS),$(BUILD)/gate_sim/pf_$(PF_GATE_SIZE),$(SEED),)
+
+# Flops start at x, with no random fill
+gate-reset-x-pf: venv
+	$(pf_gate_netlist_check)
+	$(call run_sv_tb,pjt_pf_gate_reset_tb,$(PF_GATE_FILES) $(PF_GATE_RESET_TB),$(PF_GATE_PARAMS),$(BUILD)/gate_reset_x/pf_$(PF_GATE_SIZE),$(SEED))

@@ -60,6 +60,20 @@ $(eval $(call pnr_layout,pjt_bdt_regs_p8e8,     pjt_bdt_regs,      $(BDT_F),    
 $(eval $(call pnr_layout,pjt_bdt_top_p2e1,      pjt_bdt_top,       $(BDT_F),    NUM_INPUTS=2 NUM_ENGINES=1))
 
 # ------------------------------------------------------------------------------
+# Correlator layouts
+# ------------------------------------------------------------------------------
+# Each unit is laid out at four calorimeter inputs and four track links where
+# it has the size, and the whole block at one of each.
+$(eval $(call pnr_layout,pjt_pf_vertex_t4,      pjt_pf_vertex,     $(PF_F),     NUM_TRACK=4))
+$(eval $(call pnr_layout,pjt_pf_sort_t4,        pjt_pf_sort,       $(PF_F),     NUM_TRACK=4))
+$(eval $(call pnr_layout,pjt_pf_out,            pjt_pf_out,        $(PF_F),))
+$(eval $(call pnr_layout,pjt_pf_regs_p4t4,      pjt_pf_regs,       $(PF_F),     NUM_CALO=4 NUM_TRACK=4))
+$(eval $(call pnr_layout,pjt_pf_puppi_p4,       pjt_pf_puppi,      $(PF_F),     NUM_CALO=4))
+$(eval $(call pnr_layout,pjt_pf_link_p4t4,      pjt_pf_link,       $(PF_F),     NUM_CALO=4 NUM_TRACK=4))
+$(eval $(call pnr_layout,pjt_pf_input_p4t4,     pjt_pf_input,      $(PF_F),     NUM_CALO=4 NUM_TRACK=4))
+$(eval $(call pnr_layout,pjt_pf_top_p1t1,       pjt_pf_top,        $(PF_F),     NUM_CALO=1 NUM_TRACK=1))
+
+# ------------------------------------------------------------------------------
 # Unit synthesis with the settings of synth.mk
 # ------------------------------------------------------------------------------
 # $(call run_pnr_synth,UNIT,FILELIST,PARAMETERS,FOLDER)
