@@ -171,6 +171,7 @@ include tools/pnr.mk
 include tools/gates.mk
 include tools/equiv_box.mk
 include syn/bdt_pnr.mk
+include syn/pf_pnr.mk
 
 # ------------------------------------------------------------------------------
 # Coverage, formal proofs, mutants
@@ -192,7 +193,8 @@ synth: venv
 # Sign-off: layouts, equivalence of the routed netlists, gate-level checks
 # ------------------------------------------------------------------------------
 # Every step runs even after a failed one, so one call reports them all.
-PNR_STEPS = synth pnr-layout pnr-equiv gate-sim gate-reset-x synth-bdt gate-sim-bdt gate-reset-x-bdt
+PNR_STEPS = synth pnr-layout pnr-equiv gate-sim gate-reset-x synth-bdt gate-sim-bdt gate-reset-x-bdt \
+            synth-pf gate-sim-pf gate-reset-x-pf
 
 pnr: venv
 	@status=0; for step in $(PNR_STEPS); do \

@@ -1,0 +1,34 @@
+# ==============================================================================
+# pf_pnr.mk : correlator layouts, equivalence and gate-level checks
+# ==============================================================================
+PF_PNR_LAYOUTS = $(filter pjt_pf_%,$(PNR_LAYOUTS))
+
+# The whole block is compared again with its reset synchronizer boxed, because
+# the plain run stops on the synchronizer's second flop.
+PF_PNR_STEPS   = synth-pf pnr-layout-pf pnr-equiv-pf pnr-equiv-box-pjt_pf_top_p1t1 \
+                 gate-sim-pf gate-reset-x-pf
+
+.PHONY: pnr-pf pnr-layout-pf pnr-check-pf pnr-equiv-pf
+
+# ------------------------------------------------------------------------------
+# Layouts and their checks
+# ------------------------------------------------------------------------------
+pnr-layout-pf:
+	@$(MAKE) --no-print-directory pnr-layout PNR_LAYOUTS="$(PF_PNR_LAYOUTS)"
+
+pnr-check-pf:
+	$(PNR_CHECK) $(PNR_BUILD) $(PF_PNR_LAYOUTS)
+
+# pnr-equiv clears its folder first, so the correlator gets a folder of its own
+pnr-equiv-pf:
+	@$(MAKE) --no-print-directory pnr-equiv PNR_LAYOUTS="$(PF_PNR_LAYOUTS)" \
+	  PNR_EQUIV_BUILD=$(BUILD)/pnr_equiv_pf
+
+# ------------------------------------------------------------------------------
+# Sign-off
+# ------------------------------------------------------------------------------
+# Every step runs even after a failed one, so one call reports them all.
+pnr-pf: venv
+	@status=0; for step in $(PF_PNR_STEPS); do \
+	  $(MAKE) --no-print-directory $$step || { echo "pnr-pf: $$step failed"; status=1; }; \
+	done; exit $$status
