@@ -8,6 +8,7 @@ PF_TOP     = pjt_pf_top
 
 include dv/pf_unit.mk
 include dv/pf_system.mk
+include dv/pf_coverage.mk
 
 # Supported sizes as NAME:NUM_CALO:NUM_TRACK
 PF_SIZES = default:2:2 small:1:1 large:4:4
@@ -52,7 +53,7 @@ PF_TOP_THEMES = random:default,small,large latency:default,small,large throughpu
                 review:default,small,large errors:default,small,large \
                 registers:default,small,large reset:default,small \
                 windows:default,small,large orbit:default,small config:default,small,large \
-                events:default,small,large cover:default
+                events:default,small,large cover:default saturation:default
 
 PF_TEST_TARGETS = pf-model pf-system $(PF_UNIT_TEST_TARGETS) \
                   $(foreach entry,$(PF_TOP_THEMES),\

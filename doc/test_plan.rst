@@ -434,3 +434,202 @@ The small and large sizes are left out of the coverage run. Between them
 they add a single branch to the default size, the arm of the merge output
 that only a build of five to eight inputs takes, and that arm is excluded
 with its reason.
+
+6 Particle-Flow Correlator
+==========================
+
+The particle-flow correlator (``pjt_pf_top``) is verified with cocotb tests
+that plan every input frame, marker and APB access of a run to the cycle.
+Each output frame and APB response is compared with the transaction-level
+model of the correlator, and the tests add checks of their own on header
+fields, latency and register values. The link unit also has a testbench of
+its own, which compares the link, PUPPI and track sums with a Python
+reference. Every build binds the checkers listed in ``rtl/checkers_pf.f``,
+which include the crossing timer checker of the jet processor and the
+cluster receiver checker of the classifier. Their cover points are counted
+here over the correlator runs only.
+
+6.1 Coverage Runs
+-----------------
+
+The modules that run in the coverage run are listed in the following table.
+The default size is two calorimeter inputs and two track links.
+
+====================  ================  =================================================
+Module                Build             Scope
+====================  ================  =================================================
+test_pf_review        default           Directed cases from the design review
+test_pf_errors        default           Framing, CRC, alignment and upstream-empty errors
+test_pf_registers     default           Access rules, shadows, epoch and clears
+test_pf_orbit         default           Orbit errors, resync and the drain
+test_pf_windows       default           Header windows and silent inputs
+test_pf_cover         default           Directed cases for the cover points
+test_pf_saturation    default           ORBIT_ERROR_COUNT held past its 16-bit limit
+test_link             link testbench    Link unit at four inputs and four links
+====================  ================  =================================================
+
+6.2 Crossing Timer
+------------------
+
+The lock, marker, resync and apply cases are covered as in the following
+table. The four tests named for cg_align_delay reach its four bins in the
+order given.
+
+=============================================  ================================================  =================================
+Feature                                        Test                                              Cover point
+=============================================  ================================================  =================================
+Marker locking the timer                       test_pf_review.test_f1_moving_clusters            cov_marker_lock
+Lock pending for the alignment delay           test_pf_review.test_f1_moving_clusters            cov_lock_pending
+Alignment delay 0, 1 to 31, 32 to 62 and 63    test_pf_review.test_f5_early_after_reset          cg_align_delay
+                                               test_pf_errors.test_track_errors
+                                               test_pf_registers.test_shadow_apply_and_hold
+                                               test_pf_cover.test_resync_before_and_during_lock
+Marker accepted while locked                   test_pf_review.test_f2_full_rate                  cov_marker_accept
+Accepted marker pending                        test_pf_review.test_f2_full_rate                  cov_accept_pending
+Marker ignored during a drain                  test_pf_orbit.test_resync_in_flight               cov_marker_while_draining
+Orbit error, marker off phase                  test_pf_orbit.test_orbit_errors                   cov_orbit_error_off_phase
+Orbit error, orbit not a multiple of 4         test_pf_orbit.test_orbit_errors                   cov_orbit_error_not_multiple_of_4
+Orbit error, orbit under 8 crossings           test_pf_orbit.test_orbit_errors                   cov_orbit_error_short_orbit
+Orbit error, marker while a lock is pending    test_pf_orbit.test_two_markers_pending            cov_orbit_error_lock_pending
+Orbit error, marker while a marker is pending  test_pf_orbit.test_two_markers_pending            cov_orbit_error_accept_pending
+Resync while unlocked                          test_pf_cover.test_resync_before_and_during_lock  cov_resync_unlocked
+Resync while a lock is pending                 test_pf_cover.test_resync_before_and_during_lock  cov_resync_lock_pending
+Resync while locked                            test_pf_review.test_f5_early_after_resync         cov_resync_locked
+Resync while an accepted marker is pending     test_pf_orbit.test_resync_during_drain            cov_resync_accept_pending
+Resync while a crossing is read                test_pf_orbit.test_resync_in_flight               cov_resync_mid_crossing
+Resync during a drain                          test_pf_orbit.test_resync_during_drain            cov_resync_draining
+Resync in the cycle of a marker                test_pf_orbit.test_resync_in_flight               cov_resync_meets_marker
+Apply at an orbit start                        test_pf_review.test_f1_moving_clusters            cov_apply
+Apply held by APPLY_HOLD                       test_pf_registers.test_shadow_apply_and_hold      cov_apply_held
+=============================================  ================================================  =================================
+
+6.3 Receivers
+-------------
+
+The framing and buffer cases of both kinds of receiver are covered as in
+the following table. A point that both receiver checkers hold is reached
+when either of them reaches it.
+
+=============================================  ================================================  =======================
+Feature                                        Test                                              Cover point
+=============================================  ================================================  =======================
+Good cluster or track frame                    test_pf_review.test_f2_full_rate                  cov_good_frame
+Cluster frames one idle cycle apart, or track  test_pf_windows.test_window_edges_minimum_delay   cov_back_to_back_frames
+frames back to back
+Cluster run of 1 to 6 beats                    test_pf_errors.test_calo_errors                   cov_short_run
+Cluster run of 8 or more beats                 test_pf_errors.test_calo_errors                   cov_overrun
+Cluster VALID bits wrong                       test_pf_errors.test_calo_errors                   cov_bad_valid_bits
+Track CRC mismatch                             test_pf_errors.test_track_errors                  cov_crc_error
+Track valid dropped in a frame                 test_pf_errors.test_track_errors                  cov_valid_dropped
+Track beat of the wrong type in a frame        test_pf_errors.test_track_errors                  cov_wrong_type
+Track framing error while idle                 test_pf_errors.test_track_errors                  cov_idle_error_no_close
+Header write meeting the read-side clear       test_pf_windows.test_window_edges_minimum_delay   cov_header_meets_clear
+Good flag set meeting the read-side clear      test_pf_windows.test_window_edges_minimum_delay   cov_good_meets_clear
+Track header meeting the close of its slot     test_pf_cover.test_header_meets_close             cov_header_meets_close
+Track slot still open at the read-side clear   test_pf_windows.test_window_edges_minimum_delay   cov_open_at_clear
+Header dropped by the flush after a drain      test_pf_cover.test_resync_before_and_during_lock  cov_flush_drops_header
+=============================================  ================================================  =======================
+
+6.4 Read Side and Verdict
+-------------------------
+
+The slot checks, the verdict and the error records are covered as in the
+following table. Points kept per input count when any input reaches them.
+
+===========================================  =================================================  ============================
+Feature                                      Test                                               Cover point
+===========================================  =================================================  ============================
+Crossing with every input good               test_pf_review.test_f2_full_rate                   cov_all_good
+Bad unmasked input, crossing EMPTY           test_pf_errors.test_track_errors                   cov_empty
+Only masked inputs bad                       test_pf_errors.test_masked_input_errors            cov_bad_only_masked
+Unmasked calorimeter input read as absent    test_pf_errors.test_calo_errors                    cov_calo_zeroed_unmasked
+Unmasked track link read as absent           test_pf_errors.test_silent_track_link              cov_track_zeroed_unmasked
+Cluster header after the first check         test_pf_windows.test_window_edges_minimum_delay    cov_calo_late_header
+Cluster header written after the check       test_pf_windows.test_window_edges_minimum_delay    cov_calo_written_after_check
+Track header after the first check           test_pf_cover.test_track_header_after_first_check  cov_track_late_header
+Track slot open at the second check          test_pf_windows.test_window_edges_minimum_delay    cov_track_open_at_check
+Track link bad without an alignment error    test_pf_errors.test_track_errors                   cov_track_crc_bad
+Upstream-empty frame recorded                test_pf_errors.test_calo_errors                    cov_upstream_empty
+Cluster framing error recorded               test_pf_errors.test_calo_errors                    cov_calo_framing_error
+Track framing error recorded                 test_pf_errors.test_track_errors                   cov_track_framing_error
+Track CRC error recorded                     test_pf_errors.test_track_errors                   cov_track_crc_error
+Slots cleared at the end of a drain          test_pf_review.test_f5_early_after_resync          cov_flush
+===========================================  =================================================  ============================
+
+6.5 Vertex, Link and PUPPI
+--------------------------
+
+The vertex, link and PUPPI cases are covered as in the following table. A
+point that both the vertex and the link checker hold is reached when either
+of them reaches it. Every entry of the reciprocal table is read in a PUPPI
+term by test_pf_cover.test_every_dr2_min, which steps DR2_MIN from 1 to
+255.
+
+===========================================  ========================================  ====================================
+Feature                                      Test                                      Cover point
+===========================================  ========================================  ====================================
+Vertex bins tied, or a track tied between    test_pf_review.test_f2_full_rate          cov_tie
+two clusters
+Crossing without a vertex                    test_pf_review.test_f4_calo_latest        cov_invalid
+Vertex found or frame sent back to back      test_pf_review.test_f2_full_rate          cov_back_to_back
+Link across phi 0                            test_pf_review.test_f2_full_rate          cov_link_across_phi_zero
+Vertex and pile-up track on one cluster      test_pf_review.test_f3_same_clock_pair    cov_vertex_and_pileup_on_one_cluster
+PUPPI sum saturated                          test_pf_review.test_f7_puppi_cap          cov_puppi_sum_saturated
+Linked track sum saturated                   test_link.saturated_sums                  cov_track_sum_saturated
+Alpha below the weight table                 test_pf_review.test_f1_moving_clusters    cov_alpha_clamped_low
+Alpha above the weight table                 test_pf_review.test_f7_puppi_cap          cov_alpha_clamped_high
+Negative neutral remainder                   test_pf_review.test_f3_same_clock_pair    cov_negative_remainder
+Neutral candidate dropped at weight 0        test_pf_review.test_f7_puppi_cap          cov_zero_weight_dropped
+Four neutral candidates kept in one group    test_pf_review.test_f2_full_rate          cov_four_kept
+===========================================  ========================================  ====================================
+
+6.6 Sort and Output
+-------------------
+
+The sort and output frame cases are covered as in the following table.
+
+==========================================  =======================================  =======================
+Feature                                     Test                                     Cover point
+==========================================  =======================================  =======================
+More than 13 candidates                     test_pf_review.test_f2_full_rate         cov_more_than_13
+Charged step with every new entry ahead     test_pf_review.test_f2_full_rate         cov_charged_all_above
+Neutral step with every new entry ahead     test_pf_review.test_f1_moving_clusters   cov_neutral_all_above
+Candidates 1 and 2 at equal pT              test_pf_review.test_f7_puppi_cap         cov_equal_pt
+EMPTY frame                                 test_pf_errors.test_track_errors         cov_empty_frame
+Frame with 13 candidates                    test_pf_review.test_f2_full_rate         cov_thirteen_candidates
+Overflow recorded                           test_pf_review.test_f2_full_rate         cov_overflow
+No vertex recorded                          test_pf_review.test_f4_calo_latest       cov_no_vertex
+Frame with the orbit-start flag             test_pf_review.test_f1_moving_clusters   cov_orbit_start
+Two crossings pending at the output         test_pf_review.test_f2_full_rate         cov_two_pending
+==========================================  =======================================  =======================
+
+6.7 Registers
+-------------
+
+The bus and counter cases are covered as in the following table.
+
+===========================================  ===================================================  =================================
+Feature                                      Test                                                 Cover point
+===========================================  ===================================================  =================================
+Write to an address outside the map          test_pf_registers.test_reset_values_and_map          cov_unmapped_write
+Read of an address outside the map           test_pf_registers.test_reset_values_and_map          cov_unmapped_read
+Write to a read-only register                test_pf_registers.test_refused_writes_and_strobes    cov_read_only_write
+Write of a refused value, for each rule      test_pf_registers.test_refused_writes_and_strobes    cov_value_refused
+COUNTER_CLEAR meeting a counter increment    test_pf_registers.test_clears_meeting_events         cov_counter_clear_meets_increment
+Sticky flag set in the cycle of its clear    test_pf_registers.test_clears_meeting_events         cov_sticky_set_meets_clear
+Shadow write completing in an apply cycle    test_pf_registers.test_shadow_apply_and_hold         cov_write_at_apply
+Orbit error at full-scale ORBIT_ERROR_COUNT  test_pf_saturation.test_orbit_error_count_saturates  cov_counter_saturated
+===========================================  ===================================================  =================================
+
+6.8 Coverage Goals
+------------------
+
+The correlator is gated apart from the other designs in the same coverage
+run. The run builds the correlator at the default size and the link unit
+testbench at four inputs and four links, and runs the modules of section
+6.1. The gate fails when fewer than 90 % of the lines or of the branches of
+the correlator files (``rtl/pjt_pf_*.sv``) are hit, when a cover point of a
+checker in ``rtl/checkers_pf.f`` has a count of zero over the correlator
+runs, when such a point is missing from sections 6.2 to 6.7, and when a
+point named there exists in none of those checkers. Files that the
+correlator shares with the other designs are counted under them.

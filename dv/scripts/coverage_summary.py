@@ -22,6 +22,14 @@ BDT_UNITS = ("input", "merge", "feature", "engine", "score", "regs", "out")
 BDT_UNIT_ALIASES = {"mass": "feature"}
 BDT_RUN_PREFIX = "bdt_"
 
+# Correlator files and runs carry these prefixes. The shared files that it
+# builds, such as the crossing timer and the cluster receiver, stay with the
+# design that brought them.
+PF_PREFIX = "pjt_pf_"
+PF_UNITS = ("input", "vertex", "link", "puppi", "sort", "out", "regs")
+PF_UNIT_ALIASES = {"recip": "link"}
+PF_RUN_PREFIX = "pf_"
+
 
 class Counts:
     def __init__(self):
@@ -79,6 +87,22 @@ def classifier_file(source):
 
 def classifier_run(name):
     return name.startswith(BDT_RUN_PREFIX)
+
+
+def correlator_file(source):
+    return Path(source).name.startswith(PF_PREFIX)
+
+
+def correlator_run(name):
+    return name.startswith(PF_RUN_PREFIX)
+
+
+def design_of(source):
+    return "bdt" if classifier_file(source) else "pf" if correlator_file(source) else "jet"
+
+
+def design_of_run(name):
+    return "bdt" if classifier_run(name) else "pf" if correlator_run(name) else "jet"
 
 
 # ------------------------------------------------------------------------------
@@ -157,15 +181,16 @@ def declared_covers(patterns):
 # ------------------------------------------------------------------------------
 # Test plan
 # ------------------------------------------------------------------------------
-def read_plan(path, section):
+def read_plan(path, sections):
     """Rows of the plan's simple tables that name cover points.
 
     Each row gives its feature, test and cover point. A plan entry naming a
-    covergroup stands for all of its bins. The rows of the top-level section
-    whose title holds the given text are returned apart from the others.
+    covergroup stands for all of its bins. The rows of each top-level section
+    whose title holds one of the given texts are returned apart from the
+    others, in the order of the texts.
     """
     rows = {}
-    section_rows = {}
+    section_rows = [{} for _ in sections]
     lines = Path(path).read_text().splitlines()
     border = re.compile(r"^=+( +=+)+$")
     underline = re.compile(r"^=+$")
@@ -196,7 +221,7 @@ def read_plan(path, section):
                 cells.append(values)
             else:
                 cells[-1] = [" ".join(filter(None, (old, new))) for old, new in zip(cells[-1], values)]
-        target = section_rows if section and section in title else rows
+        target = next((found for text, found in zip(sections, section_rows) if text and text in title), rows)
         for values in cells:
             names = re.findall(r"\b(?:cov|cg)_[\w.]+", values[-1])
             for name in names:
@@ -204,7 +229,7 @@ def read_plan(path, section):
         index = body_end + 1
     if not rows:
         raise SystemExit(f"{path}: no cover points found in its tables")
-    return rows, section_rows
+    return rows, *section_rows
 
 
 def plan_row(plan, name):
@@ -325,6 +350,10 @@ def unit_of(source):
         head = name[len(BDT_PREFIX):].split("_")[0]
         head = BDT_UNIT_ALIASES.get(head, head)
         return head if head in BDT_UNITS else "common"
+    if name.startswith(PF_PREFIX):
+        head = name[len(PF_PREFIX):].split("_")[0]
+        head = PF_UNIT_ALIASES.get(head, head)
+        return head if head in PF_UNITS else "common"
     if name.startswith("pjt_"):
         name = name[4:]
     head = name.split("_")[0]
@@ -377,10 +406,10 @@ def list_checkers(path):
 class Design:
     """Files, runs, cover points and plan rows of one design, with its gate."""
 
-    def __init__(self, name, classifier, plan, declared, runs, files, faults):
+    def __init__(self, name, key, plan, declared, runs, files, faults):
         self.name = name
-        self.classifier = classifier
-        units = BDT_UNITS if classifier else UNITS
+        self.key = key
+        units = {"bdt": BDT_UNITS, "pf": PF_UNITS}.get(key, UNITS)
         self.plan = plan
         self.runs = runs
         self.files = files
@@ -451,7 +480,7 @@ def run_rows(design, entries):
     for name, points, _, elapsed in design.runs:
         total = Counts()
         for source, counts in count(points, entries).items():
-            if classifier_file(source) == design.classifier:
+            if design_of(source) == design.key:
                 total.add(counts)
         rows.append((name, total, elapsed))
     return rows
@@ -469,6 +498,10 @@ def main() -> int:
                         help="file list of the checkers that the classifier builds bind")
     parser.add_argument("--bdt-section", default="Trigger Classifier",
                         help="title of the test plan section of the classifier")
+    parser.add_argument("--pf-checkers", default="rtl/checkers_pf.f",
+                        help="file list of the checkers that the correlator builds bind")
+    parser.add_argument("--pf-section", default="Particle-Flow Correlator",
+                        help="title of the test plan section of the correlator")
     args = parser.parse_args()
 
     root = args.root
@@ -478,20 +511,23 @@ def main() -> int:
     files = count(points, entries)
     declared = declared_covers(args.checkers)
     bdt_declared = declared_covers(list_checkers(args.bdt_checkers))
-    plan, bdt_plan = read_plan(args.plan, args.bdt_section)
+    pf_declared = declared_covers(list_checkers(args.pf_checkers))
+    plan, bdt_plan, pf_plan = read_plan(args.plan, (args.bdt_section, args.pf_section))
 
-    jet = Design("jet processor", False, plan,
-                 {key: line for key, line in declared.items() if not classifier_file(key[0])},
-                 [run for run in runs if not classifier_run(run[0])],
-                 {source: counts for source, counts in files.items() if not classifier_file(source)},
-                 check_exclusions([entry for entry in entries if not classifier_file(entry.pattern)], points))
-    bdt = Design("classifier", True, bdt_plan, bdt_declared,
-                 [run for run in runs if classifier_run(run[0])],
-                 {source: counts for source, counts in files.items() if classifier_file(source)},
-                 check_exclusions([entry for entry in entries if classifier_file(entry.pattern)], points))
-    designs = (jet, bdt)
+    def design(name, key, design_plan, design_declared):
+        return Design(name, key, design_plan, design_declared,
+                      [run for run in runs if design_of_run(run[0]) == key],
+                      {source: counts for source, counts in files.items() if design_of(source) == key},
+                      check_exclusions([entry for entry in entries if design_of(entry.pattern) == key], points))
+
+    jet = design("jet processor", "jet", plan,
+                 {key: line for key, line in declared.items() if design_of(key[0]) == "jet"})
+    bdt = design("classifier", "bdt", bdt_plan, bdt_declared)
+    pf = design("correlator", "pf", pf_plan, pf_declared)
+    designs = (jet, bdt, pf)
     failures = jet.gate(args.line_min, args.branch_min)
     failures += [f"classifier {failure}" for failure in bdt.gate(args.line_min, args.branch_min)]
+    failures += [f"correlator {failure}" for failure in pf.gate(args.line_min, args.branch_min)]
 
     out = ["# Coverage summary", ""]
     out += ["Every test module runs on its own build with line and user coverage, and",
@@ -501,11 +537,12 @@ def main() -> int:
             "counted once and is hit when any of them hit it. A cover point is a cover",
             "property or covergroup bin of a bound checker, and its count is summed over",
             "every instance and build of its design.", ""]
-    out += ["The jet processor and the trigger classifier are counted and gated apart. A",
-            f"classifier file is one whose name starts with `{BDT_PREFIX}`, and a file that",
-            "both designs use, such as the crossing timer, is counted under the jet",
-            "processor. The classifier's cover points are those of the checkers that its",
-            "builds bind, counted over its own runs.", ""]
+    out += ["The jet processor, the trigger classifier and the correlator are counted and",
+            f"gated apart. A classifier file is one whose name starts with `{BDT_PREFIX}`, a",
+            f"correlator file one whose name starts with `{PF_PREFIX}`, and every other file",
+            "is counted under the jet processor, even where another design also builds it.",
+            "The cover points of the classifier and the correlator are those of the checkers",
+            "that their builds bind, counted over their own runs.", ""]
     out += ["## 1. Totals", ""]
     if foreign:
         out += ["Lines and branches of files outside the repository are not counted: "
@@ -513,12 +550,14 @@ def main() -> int:
     out += [f"The design totals leave out the entries listed in section 7. The gate asks each design "
             f"for {args.line_min:.0f} % of lines, {args.branch_min:.0f} % of branches and every cover point hit.",
             ""]
-    out += table("Design", [("Jet processor", jet.total), ("Classifier", bdt.total)]) + [""]
+    out += table("Design", [("Jet processor", jet.total), ("Classifier", bdt.total),
+                            ("Correlator", pf.total)]) + [""]
     out += ["## 2. Per unit", ""]
-    out += ["Each file is counted in the unit that its name gives. Classifier units are "
-            "listed after those of the jet processor.", ""]
+    out += ["Each file is counted in the unit that its name gives. Classifier and correlator "
+            "units are listed after those of the jet processor.", ""]
     rows = [(unit, jet.unit_counts[unit]) for unit in jet.unit_order]
     rows += [(f"classifier {unit}", bdt.unit_counts[unit]) for unit in bdt.unit_order]
+    rows += [(f"correlator {unit}", pf.unit_counts[unit]) for unit in pf.unit_order]
     out += table("Unit", rows) + [""]
     out += ["## 3. Per file", ""]
     out += ["Files are listed by design, then by unit and name.", ""]
@@ -546,7 +585,7 @@ def main() -> int:
     out += [""]
 
     out += ["## 6. Unhit cover points", ""]
-    if jet.unhit or bdt.unhit:
+    if any(design.unhit for design in designs):
         out += ["The following cover points were not hit, each with its feature and test.", ""]
         out += ["| Design | Checker | Cover point | Feature | Test |", "|---|---|---|---|---|"]
         for design in designs:
@@ -566,7 +605,7 @@ def main() -> int:
     else:
         out += ["Nothing is left out."]
     out += [""]
-    faults = jet.faults + bdt.faults
+    faults = [fault for design in designs for fault in design.faults]
     if faults:
         out += ["The following exclusions no longer fit the sources.", ""]
         out += [f"- {fault}" for fault in faults] + [""]
@@ -586,11 +625,11 @@ def main() -> int:
             counts = design.unit_counts[unit]
             print(f"  {unit:<{width}}  lines {counts.line_text():<24} branches {counts.branch_text()}")
         hit_count = sum(1 for hits in design.covers.values() if hits)
-        heading = "coverage total" if design is jet else "classifier total"
+        heading = "coverage total" if design is jet else f"{design.name} total"
         print(f"{heading}: lines {design.total.line_text()}, branches {design.total.branch_text()}, "
               f"cover points {hit_count} / {len(design.covers)}")
     for design in designs:
-        prefix = "" if design is jet else "classifier "
+        prefix = "" if design is jet else f"{design.name} "
         for source, name in design.unhit:
             row = plan_row(design.plan, name)
             where = "" if design is jet else f" in {Path(source).stem}"
@@ -598,7 +637,7 @@ def main() -> int:
         for name in design.unplanned:
             print(f"error: {prefix}cover point {name} is missing from {args.plan}")
         for name in design.stale:
-            holder = "no checker holds" if design is jet else "no classifier checker holds"
+            holder = "no checker holds" if design is jet else f"no {design.name} checker holds"
             print(f"error: {args.plan} names {name}, which {holder}")
         for fault in design.faults:
             print(f"error: {fault}")

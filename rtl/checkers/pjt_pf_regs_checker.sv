@@ -350,7 +350,8 @@ module pjt_pf_regs_checker
       counter_clear_q && ((|event_steps) || (|error_steps)));
 
   cov_counter_saturated :
-  cover property (@(posedge clk) disable iff (!rst_n) &event_counts[0]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !counter_clear_q && input_regs_orbit_error && (&orbit_error_count));
 
   cov_sticky_set_meets_clear :
   cover property (@(posedge clk) disable iff (!rst_n) |(sticky_set & sticky_clear));
