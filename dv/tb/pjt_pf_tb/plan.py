@@ -106,7 +106,9 @@ class Scenario:
         self.junk = junk
         self.stop = stop
         rng = self.rng
-        self.delay = int(rng.integers(0, 120)) if delay is None else delay
+        # A drawn delay stays short of an orbit, so that the next marker never
+        # lands while the lock is still pending and becomes an orbit error.
+        self.delay = int(rng.integers(0, min(120, CROSSING * (orbit - 1)))) if delay is None else delay
         assert 0 <= self.delay <= ALIGN_DELAY_MAX and orbit % 4 == 0 and orbit >= 8
 
         # Header offsets from s(b); one input at the late edge when extra is 0
