@@ -1,0 +1,23 @@
+# ==============================================================================
+# pf_sort_reference_charged.sby : charged reference is the top 13 so far
+# ==============================================================================
+# Lemma of pf_sort_reference.sby. Assumes the lemma of pf_sort_insert.sby,
+# which is proved for every list, pool and candidate, the stream invariant
+# of pf_sort_group.sby, and the candidate index of every place.
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --unroll-limit 100000 -D FORMAL -D PROVE_REFERENCE -D PROVE_CHARGED --top pjt_pf_sort_formal -G NUM_CALO=1 -G NUM_TRACK=1 pjt_pkg.sv pjt_pf_pkg.sv pjt_pf_sort_merge.sv pjt_pf_sort.sv pjt_pf_sort_formal.sv
+prep -top pjt_pf_sort_formal
+
+[files]
+../rtl/pjt_pkg.sv
+../rtl/pjt_pf_pkg.sv
+../rtl/pjt_pf_sort_merge.sv
+../rtl/pjt_pf_sort.sv
+pjt_pf_sort_formal.sv
