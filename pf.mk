@@ -11,7 +11,7 @@ include dv/pf_system.mk
 include dv/pf_coverage.mk
 
 # Supported sizes as NAME:NUM_CALO:NUM_TRACK
-PF_SIZES = default:2:2 small:1:1 large:4:4
+PF_SIZES = default:2:2 small:1:1 large:4:4 mid:3:3
 
 # NUM_CALO and NUM_TRACK of a size in PF_SIZES
 pf_params = $(foreach entry,$(filter $(1):%,$(PF_SIZES)),$(strip \
@@ -49,8 +49,8 @@ pf-model: venv
 PF_TEST_PATH = dv/tests/pf_top
 
 # Test modules as THEME:SIZES
-PF_TOP_THEMES = random:default,small,large latency:default,small,large throughput:default,large \
-                review:default,small,large errors:default,small,large \
+PF_TOP_THEMES = random:default,small,large latency:default,small,large,mid throughput:default,large \
+                review:default,small,large,mid errors:default,small,large \
                 registers:default,small,large reset:default,small \
                 windows:default,small,large orbit:default,small config:default,small,large \
                 events:default,small,large cover:default saturation:default
@@ -68,6 +68,9 @@ pf-top-%-small: venv
 
 pf-top-%-large: venv
 	$(call run_cocotb,$(PF_TOP),-f $(PF_F) -f $(PF_CHECK_F),test_pf_$*,$(PF_TEST_PATH),$(call pf_params,large),$(TEST_DIR)/pf_$*_large,$(SEED),$(PF_EXTRA_$*))
+
+pf-top-%-mid: venv
+	$(call run_cocotb,$(PF_TOP),-f $(PF_F) -f $(PF_CHECK_F),test_pf_$*,$(PF_TEST_PATH),$(call pf_params,mid),$(TEST_DIR)/pf_$*_mid,$(SEED),$(PF_EXTRA_$*))
 
 # ------------------------------------------------------------------------------
 # Synthesis

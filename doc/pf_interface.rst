@@ -27,8 +27,8 @@ crossing every 14 clocks without a gap. The trigger path has no
 backpressure. Configuration is over an APB4 port that shares the clock.
 
 The top module is ``pjt_pf_top``. Its parameters are listed in the
-following table. The supported sizes are tested at (2, 2), (1, 1) and
-(4, 4).
+following table. The supported sizes are tested at (2, 2), (1, 1), (3, 3)
+and (4, 4).
 
 ===============  =======  =======  ===============================================
 Parameter        Default  Range    Meaning
