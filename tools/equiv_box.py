@@ -19,6 +19,7 @@ PIN = re.compile(r"\.(\w+)\s*\(\s*(\\\S+\s|[^()\s]*)\s*\)")
 TIE_CELLS = re.compile(r"^TIE(HI|LO)")
 INVERTER = re.compile(r"^INV")
 BUFFER = re.compile(r"^(BUF|HB)")
+CLOCK_INVERTER = re.compile(r"^CKINV")
 INVERTING_OUTPUTS = ("QN",)
 CHAIN_LIMIT = 16
 
@@ -102,6 +103,27 @@ def unescape(name):
     return name[1:] if name.startswith("\\") else name
 
 
+def root_of(netlist, net):
+    """The net behind a chain of buffers and inverters, with the chain's parity.
+
+    The clock tree can feed the wrapper's flops from several leaves, and two
+    leaves with the same root and parity carry the same value.
+    """
+    inverted = False
+    for _ in range(4 * CHAIN_LIMIT):
+        source = netlist.driver.get(net)
+        if source is None:
+            break
+        cell = netlist.cells[source[0]]
+        inputs = [n for p, n in cell["pins"].items() if p not in cell["outputs"]]
+        inverter = bool(INVERTER.match(cell["kind"]) or CLOCK_INVERTER.match(cell["kind"]))
+        if not (inverter or BUFFER.match(cell["kind"])) or len(inputs) != 1:
+            break
+        inverted = inverted != inverter
+        net = inputs[0]
+    return net, inverted
+
+
 def split_box(netlist, instance, pin_map, box_output):
     """Cells of the wrapper, its input nets by wrapper pin, and its output net in the top."""
     prefix = instance + "."
@@ -167,8 +189,9 @@ def split_box(netlist, instance, pin_map, box_output):
             raise ValueError(f"{len(nets)} nets leave the wrapper cells after {loads[0]}")
         net = nets[0][0]
 
-    # Inputs by the pin they reach
+    # Inputs by the pin they reach, and further nets that carry the same input
     inputs = {}
+    aliases = {}
     for name in box:
         cell = netlist.cells[name]
         for pin, source in cell["pins"].items():
@@ -179,12 +202,16 @@ def split_box(netlist, instance, pin_map, box_output):
             port = pin_map.get(pin)
             if port is None:
                 raise ValueError(f"{name} pin {pin} is driven from outside the wrapper by {source}")
-            if inputs.setdefault(port, source) != source:
-                raise ValueError(f"wrapper input {port} comes from {inputs[port]} and {source}")
-    return box, ties, inputs, net, inverted
+            first = inputs.setdefault(port, source)
+            if first != source:
+                if root_of(netlist, first) != root_of(netlist, source):
+                    raise ValueError(f"wrapper input {port} comes from {inputs[port]} and {source}")
+                aliases[source] = port
+    return box, ties, inputs, aliases, net, inverted
 
 
-def write_split(netlist, module, box, ties, inputs, output, inverted, box_output, instance, inverter):
+def write_split(netlist, module, box, ties, inputs, aliases, output, inverted, box_output, instance,
+                inverter):
     """The top with the wrapper as a box, and the wrapper's cells as a module of their own.
 
     Where the routed netlist carries the wrapper's output only as its
@@ -193,6 +220,7 @@ def write_split(netlist, module, box, ties, inputs, output, inverted, box_output
     """
     cell_name, pin_in, pin_out = inverter.split(":")
     rename = {net: port for port, net in inputs.items()}
+    rename.update(aliases)
     internal = {}
     body = []
     top_net = output
@@ -311,11 +339,12 @@ def main(args):
     pin_map = dict(item.split("=", 1) for item in args.box_pins.split(","))
     netlist = Netlist((work / "flat.v").read_text(), output_pins(args.lib))
     try:
-        box, ties, inputs, output, inverted = split_box(netlist, args.box_instance, pin_map, args.box_output)
+        box, ties, inputs, aliases, output, inverted = split_box(netlist, args.box_instance, pin_map,
+                                                                 args.box_output)
     except ValueError as error:
         return finish("error", f"wrapper not split: {error}")
-    top_text, wrapper_text = write_split(netlist, args.box_module, box, ties, inputs, output, inverted,
-                                         args.box_output, args.box_instance, args.inverter)
+    top_text, wrapper_text = write_split(netlist, args.box_module, box, ties, inputs, aliases, output,
+                                         inverted, args.box_output, args.box_instance, args.inverter)
     if inverted:
         result["notes"].append(f"the routed netlist carries {args.box_output} inverted from {output} on, "
                                f"so an inverter pair is placed at the cut")
