@@ -16,9 +16,10 @@ FORMAL_LEMMAS = sort_merge:sort_network sort_merge:sort_merge_step sort_referenc
                 bdt_engine:bdt_engine_walk bdt_engine_walk:bdt_engine_tables \
                 pf_sort:pf_sort_group pf_sort:pf_sort_step pf_sort:pf_sort_charged \
                 pf_sort_charged:pf_sort_group pf_sort_charged:pf_sort_step \
-                pf_sort_reference:pf_sort_insert pf_sort_reference:pf_sort_group \
-                pf_sort_reference:pf_sort_reference_charged pf_sort_reference_charged:pf_sort_insert \
-                pf_sort_reference_charged:pf_sort_group
+                pf_sort_insert_step:pf_sort_insert pf_sort_insert_group:pf_sort_insert \
+                pf_sort_reference:pf_sort_insert_group pf_sort_reference:pf_sort_group \
+                pf_sort_reference:pf_sort_reference_charged \
+                pf_sort_reference_charged:pf_sort_insert_step pf_sort_reference_charged:pf_sort_group
 
 # Listed on first use and kept, because each file costs a prover start
 FORMAL_TASK_LIST = $(foreach name,$(FORMAL_PROOFS), \
@@ -28,7 +29,8 @@ FORMAL_TASKS     = $(eval FORMAL_TASKS := $(FORMAL_TASK_LIST))$(FORMAL_TASKS)
 # Started first, because they set the length of a parallel run
 FORMAL_FIRST ?= out_frames.cluster_bmc out_frames.tag_bmc bdt_merge_insert.default bdt_merge_reference.default \
                 bdt_beats.default sort_insert.default sort_reference.default \
-                pf_sort_reference.default pf_sort_reference_charged.default pf_sort.default pf_frames.default
+                pf_sort.default pf_sort_insert_group.default pf_frames.default pf_sort_insert_step.default \
+                pf_sort_reference.default pf_sort_step.default pf_sort_insert.default
 FORMAL_ORDER  = $(foreach t,$(FORMAL_FIRST),$(filter $(t),$(FORMAL_TASKS))) $(filter-out $(FORMAL_FIRST),$(FORMAL_TASKS))
 
 .PHONY: formal

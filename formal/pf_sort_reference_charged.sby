@@ -1,9 +1,10 @@
 # ==============================================================================
 # pf_sort_reference_charged.sby : charged reference is the top 13 so far
 # ==============================================================================
-# Lemma of pf_sort_reference.sby. Assumes the lemma of pf_sort_insert.sby,
-# which is proved for every list, pool and candidate, the stream invariant
-# of pf_sort_group.sby, and the candidate index of every place.
+# Lemma of pf_sort_reference.sby. Assumes the step lemma of
+# pf_sort_insert_step.sby, the stream invariant of pf_sort_group.sby and the
+# candidate index of every place. Only the key fields of the harness copies
+# are kept.
 [options]
 mode prove
 depth 2

@@ -136,13 +136,49 @@ module pjt_pf_sort_formal
   // Written field by field from the candidate order of the interface: weighted
   // pT, then the lower candidate index. Present candidates go ahead of absent
   // ones.
+  // The order reads only the key fields.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic beats(pf_cand_t challenger, pf_cand_t holder);
     return (challenger.valid != holder.valid) ? challenger.valid :
         (challenger.pt != holder.pt) ? challenger.pt > holder.pt : challenger.index < holder.index;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic same_key(pf_cand_t first, pf_cand_t second);
     return !beats(first, second) && !beats(second, first);
+  endfunction
+
+  // The reference proofs keep only the key fields (valid, pT and index) of
+  // the harness copies, which drops the other bits from the induction. The
+  // reference functions move candidates whole and read only the key, so the
+  // result for any other field values follows place by place.
+  function automatic pf_cand_t keyed(pf_cand_t cand);
+`ifdef PROVE_REFERENCE
+    keyed       = '0;
+    keyed.valid = cand.valid;
+    keyed.pt    = cand.pt;
+    keyed.index = cand.index;
+`else
+    keyed = cand;
+`endif
+  endfunction
+
+  function automatic group_t keyed_group(group_t group);
+    for (int unsigned lane = 0; lane < FINISH_GROUP; lane++) begin
+      keyed_group[lane] = keyed(group[lane]);
+    end
+  endfunction
+
+  function automatic list_t keyed_list(list_t list);
+    for (int unsigned slot = 0; slot < TOP_CANDIDATES; slot++) begin
+      keyed_list[slot] = keyed(list[slot]);
+    end
+  endfunction
+
+  function automatic pool_t keyed_pool(pool_t pool);
+    for (int unsigned entry = 0; entry < POOL_ENTRIES; entry++) begin
+      keyed_pool[entry] = keyed(pool[entry]);
+    end
   endfunction
 
   // Present candidates lead in order, and every slot after them is zero.
@@ -247,8 +283,10 @@ module pjt_pf_sort_formal
   logic         [RESULT_DELAY-1:0] last_history_q;
   neutral_ctl_t                    neutral_ctl;
   charged_ctl_t                    charged_merge_q;
+  group_t                          charged_copy_q;
   group_t                          charged_cand_q;
   neutral_ctl_t                    neutral_merge_q;
+  group_t                          neutral_copy_q;
   group_t                          neutral_cand_q;
   logic                            load_q;
   logic                            result_due;
@@ -303,9 +341,12 @@ module pjt_pf_sort_formal
   end
 
   always_ff @(posedge clk) begin
-    charged_cand_q <= charged_lanes;
-    neutral_cand_q <= puppi_sort_cand_s37;
+    charged_copy_q <= charged_lanes;
+    neutral_copy_q <= puppi_sort_cand_s37;
   end
+
+  assign charged_cand_q = keyed_group(charged_copy_q);
+  assign neutral_cand_q = keyed_group(neutral_copy_q);
 
   assign result_due = last_history_q[RESULT_DELAY-1];
 
@@ -414,12 +455,14 @@ module pjt_pf_sort_formal
   // takes the candidates of every group in rank order.
   list_t                             charged_reference_base;
   list_t                             charged_reference_next;
+  list_t                             charged_list_q;
   list_t                             charged_reference_q;
   logic        [        PF_HT_W-1:0] charged_ht_base;
   logic        [CHARGED_COUNT_W-1:0] charged_count_base;
   logic        [        PF_HT_W-1:0] charged_ht_q;
   logic        [CHARGED_COUNT_W-1:0] charged_count_q;
   list_t                             neutral_reference_next;
+  list_t                             neutral_list_q;
   list_t                             neutral_reference_q;
   logic        [        PF_HT_W-1:0] neutral_ht_q;
   logic        [NEUTRAL_COUNT_W-1:0] neutral_count_q;
@@ -442,24 +485,24 @@ module pjt_pf_sort_formal
   // The lists are reset because the packing invariant reads them at any time.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      charged_seen_q      <= 1'b0;
-      neutral_seen_q      <= 1'b0;
-      context_seen_q      <= 1'b0;
-      charged_reference_q <= '0;
-      neutral_reference_q <= '0;
+      charged_seen_q <= 1'b0;
+      neutral_seen_q <= 1'b0;
+      context_seen_q <= 1'b0;
+      charged_list_q <= '0;
+      neutral_list_q <= '0;
     end else begin
       if (charged_ctl.last) begin
         context_seen_q <= 1'b1;
       end
       if (charged_merge_q.valid) begin
-        charged_seen_q      <= 1'b1;
-        charged_reference_q <= charged_reference_next;
+        charged_seen_q <= 1'b1;
+        charged_list_q <= charged_reference_next;
       end
       if (load_q) begin
-        neutral_seen_q      <= 1'b1;
-        neutral_reference_q <= charged_reference_q;
+        neutral_seen_q <= 1'b1;
+        neutral_list_q <= charged_reference_q;
       end else if (neutral_merge_q.valid) begin
-        neutral_reference_q <= neutral_reference_next;
+        neutral_list_q <= neutral_reference_next;
       end
     end
   end
@@ -482,6 +525,9 @@ module pjt_pf_sort_formal
       charged_context_q <= link_sort_context_s21;
     end
   end
+
+  assign charged_reference_q = keyed_list(charged_list_q);
+  assign neutral_reference_q = keyed_list(neutral_list_q);
 
   // ---------------------------------------------------------------------------
   // Crossing so far
@@ -507,7 +553,7 @@ module pjt_pf_sort_formal
         charged_pool_q <= charged_pool_next;
       end
       if (load_q) begin
-        neutral_pool_q <= charged_pool_q;
+        neutral_pool_q <= charged_pool;
       end else if (neutral_merge_q.valid) begin
         neutral_pool_q <= neutral_pool_next;
       end
@@ -525,8 +571,8 @@ module pjt_pf_sort_formal
     end
   end
 
-  assign charged_pool = charged_pool_q;
-  assign neutral_pool = neutral_pool_q;
+  assign charged_pool = keyed_pool(charged_pool_q);
+  assign neutral_pool = keyed_pool(neutral_pool_q);
 
   // Candidate index of every place of the pool
   function automatic logic [CAND_INDEX_W-1:0] place_index(int unsigned entry);
@@ -546,13 +592,15 @@ module pjt_pf_sort_formal
     end
   endfunction
 
-  // Pool place of a present candidate, from its index
+  // Pool place of a present candidate, from its index alone
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned place_of(pf_cand_t cand);
     if (int'(cand.index) < NEUTRAL_INDEX_BASE) begin
       return int'(cand.index);
     end
     return CHARGED_ENTRIES + int'(cand.index) - NEUTRAL_INDEX_BASE;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // A present candidate fits when its index names a place of the pool.
   function automatic logic fits_pool(pf_cand_t cand);
@@ -617,36 +665,167 @@ module pjt_pf_sort_formal
     return !premise || top_of(insert(list, cand), add_to_pool(pool, cand));
   endfunction
 
+  // Charged places after step k and every neutral place are still empty.
+  function automatic logic steps_clear(pool_t pool, logic [STEP_W-1:0] steps);
+    steps_clear = 1'b1;
+    for (int unsigned entry = 0; entry < POOL_ENTRIES; entry++) begin
+      if (entry >= CHARGED_ENTRIES || STEP_W'(entry % LINK_TRACKS) > steps) begin
+        steps_clear = steps_clear && pool[entry] == '0;
+      end
+    end
+  endfunction
+
+  // Present lanes of step k stand at their own places.
+  function automatic logic step_placed(group_t lanes, logic [STEP_W-1:0] step);
+    step_placed = 1'b1;
+    for (int unsigned t = 0; t < NUM_TRACK; t++) begin
+      if (lanes[t].valid && lanes[t].index != place_index(LINK_TRACKS * t + int'(step))) begin
+        step_placed = 1'b0;
+      end
+    end
+  endfunction
+
+  // Absent lanes and the lanes past the last link are zero.
+  function automatic logic step_absent_zero(group_t lanes);
+    step_absent_zero = 1'b1;
+    for (int unsigned lane = 0; lane < FINISH_GROUP; lane++) begin
+      if ((lane >= NUM_TRACK || !lanes[lane].valid) && lanes[lane] != '0) begin
+        step_absent_zero = 1'b0;
+      end
+    end
+  endfunction
+
+  // Neutral places of group g and later are still empty.
+  function automatic logic groups_clear(pool_t pool, logic [GROUP_W-1:0] groups);
+    groups_clear = 1'b1;
+    for (int unsigned entry = CHARGED_ENTRIES; entry < POOL_ENTRIES; entry++) begin
+      if (GROUP_W'((entry - CHARGED_ENTRIES) / FINISH_GROUP) >= groups) begin
+        groups_clear = groups_clear && pool[entry] == '0;
+      end
+    end
+  endfunction
+
+  // Present lanes of group g stand at their own places.
+  function automatic logic group_placed(group_t lanes, logic [GROUP_W-1:0] group);
+    group_placed = 1'b1;
+    for (int unsigned lane = 0; lane < FINISH_GROUP; lane++) begin
+      if (lanes[lane].valid && (int'(group) * FINISH_GROUP + lane >= CLUSTERS ||
+                                lanes[lane].index != place_index(
+              CHARGED_ENTRIES + int'(group) * FINISH_GROUP + lane
+          ))) begin
+        group_placed = 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic logic group_absent_zero(group_t lanes);
+    group_absent_zero = 1'b1;
+    for (int unsigned lane = 0; lane < FINISH_GROUP; lane++) begin
+      if (!lanes[lane].valid && lanes[lane] != '0) begin
+        group_absent_zero = 1'b0;
+      end
+    end
+  endfunction
+
+  // The insertions of one sorted group, each from the list and pool the
+  // ones before it leave
+  function automatic logic [FINISH_GROUP-1:0] group_insertions_kept(list_t list, pool_t pool,
+                                                                    group_t sorted);
+    for (int unsigned lane = 0; lane < FINISH_GROUP; lane++) begin
+      group_insertions_kept[lane] = kept(list, pool, sorted[lane]);
+      list = insert(list, sorted[lane]);
+      pool = add_to_pool(pool, sorted[lane]);
+    end
+  endfunction
+
+  function automatic pool_t add_group(pool_t pool, group_t sorted);
+    add_group = pool;
+    for (int unsigned lane = 0; lane < FINISH_GROUP; lane++) begin
+      add_group = add_to_pool(add_group, sorted[lane]);
+    end
+  endfunction
+
+  // One charged step, from an empty list at step 0 and otherwise from any
+  // reference state that is the top 13 of a placed pool, in the terms of the
+  // charged invariant.
+  function automatic logic step_kept(list_t list, pool_t pool, group_t lanes, logic first,
+                                     logic [STEP_W-1:0] step, logic [STEP_W-1:0] steps, logic seen);
+    list_t  base_list;
+    pool_t  base_pool;
+    group_t sorted;
+    list_t  next_list;
+    pool_t  next_pool;
+    logic   premise;
+    logic   result;
+    base_list = first ? list_t'('0) : list;
+    base_pool = first ? pool_t'('0) : pool;
+    sorted = sorted_group(lanes);
+    next_list = merge_lists(base_list, sorted);
+    next_pool = add_group(base_pool, sorted);
+    premise = step <= STEP_LAST && first == (step == '0) && step_placed(lanes, step) &&
+        step_absent_zero(lanes) && (first || (seen && step == steps + 1'b1 && placed_pool(pool) &&
+                                              steps_clear(pool, steps) && top_of(list, pool)));
+    result = placed_pool(next_pool) && steps_clear(next_pool, step) && top_of(next_list, next_pool);
+    return !premise || result;
+  endfunction
+
+  // One neutral group merged from any reference state that is the top 13 of
+  // a placed pool keeps the list the top 13 of the pool with the group added.
+  // Its premise and result are written with the terms of the neutral
+  // invariant, so the reference proof only has to match them.
+  function automatic logic group_kept(list_t list, pool_t pool, group_t lanes,
+                                      logic [GROUP_W-1:0] group, logic [GROUP_W-1:0] groups);
+    group_t sorted;
+    list_t  next_list;
+    pool_t  next_pool;
+    logic   premise;
+    logic   result;
+    sorted = sorted_group(lanes);
+    next_list = merge_lists(list, sorted);
+    next_pool = add_group(pool, sorted);
+    premise = group < GROUP_W'(GROUPS) && group == groups && group_placed(lanes, group) &&
+        group_absent_zero(lanes) && placed_pool(pool) && groups_clear(pool, groups) &&
+        top_of(list, pool);
+    result = placed_pool(next_pool) && groups_clear(next_pool, group + 1'b1) &&
+        top_of(next_list, next_pool);
+    return !premise || result;
+  endfunction
+
   group_t                    charged_sorted;
   group_t                    neutral_sorted;
-  logic   [   NUM_TRACK-1:0] charged_kept;
+  pool_t                     charged_pool_base;
+  logic   [FINISH_GROUP-1:0] charged_insertions_kept;
+  logic   [FINISH_GROUP-1:0] charged_kept;
+  logic                      charged_step_kept;
   logic   [FINISH_GROUP-1:0] neutral_kept;
+  logic                      neutral_group_kept;
 
   assign charged_sorted = sorted_group(charged_cand_q);
   assign neutral_sorted = sorted_group(neutral_cand_q);
 
-  always_comb begin
-    list_t list;
-    pool_t pool;
-    list = charged_reference_base;
-    pool = charged_merge_q.first ? pool_t'('0) : charged_pool;
-    for (int unsigned lane = 0; lane < FINISH_GROUP; lane++) begin
-      if (lane < NUM_TRACK) begin
-        charged_kept[lane] = !charged_merge_q.valid || kept(list, pool, charged_sorted[lane]);
-      end
-      list = insert(list, charged_sorted[lane]);
-      pool = add_to_pool(pool, charged_sorted[lane]);
-    end
-    charged_pool_next = pool;
-    list = neutral_reference_q;
-    pool = neutral_pool;
-    for (int unsigned lane = 0; lane < FINISH_GROUP; lane++) begin
-      neutral_kept[lane] = !neutral_merge_q.valid || kept(list, pool, neutral_sorted[lane]);
-      list = insert(list, neutral_sorted[lane]);
-      pool = add_to_pool(pool, neutral_sorted[lane]);
-    end
-    neutral_pool_next = pool;
-  end
+  assign charged_pool_base = charged_merge_q.first ? pool_t'('0) : charged_pool;
+  assign charged_insertions_kept = group_insertions_kept(
+      charged_reference_base, charged_pool_base, charged_sorted
+  );
+  assign charged_kept = charged_merge_q.valid ? charged_insertions_kept : '1;
+  assign charged_pool_next = add_group(charged_pool_base, charged_sorted);
+  assign charged_step_kept = !charged_merge_q.valid || step_kept(
+      charged_reference_q,
+      charged_pool,
+      charged_cand_q,
+      charged_merge_q.first,
+      charged_merge_q.step,
+      charged_copy_step_q,
+      charged_seen_q
+  );
+
+  assign neutral_kept = neutral_merge_q.valid ? group_insertions_kept(
+      neutral_reference_q, neutral_pool, neutral_sorted
+  ) : '1;
+  assign neutral_pool_next = add_group(neutral_pool, neutral_sorted);
+  assign neutral_group_kept = !neutral_merge_q.valid || group_kept(
+      neutral_reference_q, neutral_pool, neutral_cand_q, neutral_merge_q.group, neutral_groups_q
+  );
 
   // ---------------------------------------------------------------------------
   // Harness invariants
@@ -734,23 +913,11 @@ module pjt_pf_sort_formal
 
   always_comb begin
     stages_placed = 1'b1;
-    for (int unsigned t = 0; t < NUM_TRACK; t++) begin
-      if (charged_merge_q.valid && charged_cand_q[t].valid &&
-          charged_cand_q[t].index != place_index(
-              LINK_TRACKS * t + int'(charged_merge_q.step)
-          )) begin
-        stages_placed = 1'b0;
-      end
+    if (charged_merge_q.valid && !step_placed(charged_cand_q, charged_merge_q.step)) begin
+      stages_placed = 1'b0;
     end
-    for (int unsigned lane = 0; lane < FINISH_GROUP; lane++) begin
-      if (neutral_merge_q.valid && neutral_cand_q[lane].valid &&
-          (int'(neutral_merge_q.group) * FINISH_GROUP + lane >= CLUSTERS ||
-           neutral_cand_q[lane].index !=
-               place_index(
-              CHARGED_ENTRIES + int'(neutral_merge_q.group) * FINISH_GROUP + lane
-          ))) begin
-        stages_placed = 1'b0;
-      end
+    if (neutral_merge_q.valid && !group_placed(neutral_cand_q, neutral_merge_q.group)) begin
+      stages_placed = 1'b0;
     end
   end
 
@@ -771,17 +938,8 @@ module pjt_pf_sort_formal
   // Places not merged yet are zero: charged steps after the last one merged,
   // and neutral groups after the last one merged.
   always_comb begin
-    charged_placed = placed_pool(charged_pool);
-    neutral_placed = placed_pool(neutral_pool);
-    for (int unsigned entry = 0; entry < POOL_ENTRIES; entry++) begin
-      if (entry >= CHARGED_ENTRIES || STEP_W'(entry % LINK_TRACKS) > charged_copy_step_q) begin
-        charged_placed = charged_placed && charged_pool[entry] == '0;
-      end
-      if (entry >= CHARGED_ENTRIES &&
-          GROUP_W'((entry - CHARGED_ENTRIES) / FINISH_GROUP) >= neutral_groups_q) begin
-        neutral_placed = neutral_placed && neutral_pool[entry] == '0;
-      end
-    end
+    charged_placed = placed_pool(charged_pool) && steps_clear(charged_pool, charged_copy_step_q);
+    neutral_placed = placed_pool(neutral_pool) && groups_clear(neutral_pool, neutral_groups_q);
   end
   assign charged_reference_packed = packed_list(charged_reference_q);
   assign neutral_reference_packed = packed_list(neutral_reference_q);
@@ -862,9 +1020,69 @@ module pjt_pf_sort_formal
 `elsif PROVE_REFERENCE
   m_placed :
   assume property (@(posedge clk) !rst_n || lanes_placed);
+`ifdef PROVE_MERGE
+  // One neutral group with a free list, pool and group, held from the first
+  // cycle, so the lemma covers every merge that the neutral proof takes.
+  list_t                lemma_list_q;
+  pool_t                lemma_pool_q;
+  group_t               lemma_lanes_q;
+  logic   [GROUP_W-1:0] lemma_group_q;
+  logic   [GROUP_W-1:0] lemma_groups_q;
+  list_t                lemma_list;
+  pool_t                lemma_pool;
+  group_t               lemma_lanes;
+
+  always_ff @(posedge clk) begin
+    lemma_list_q   <= lemma_list_q;
+    lemma_pool_q   <= lemma_pool_q;
+    lemma_lanes_q  <= lemma_lanes_q;
+    lemma_group_q  <= lemma_group_q;
+    lemma_groups_q <= lemma_groups_q;
+  end
+
+  assign lemma_list  = keyed_list(lemma_list_q);
+  assign lemma_pool  = keyed_pool(lemma_pool_q);
+  assign lemma_lanes = keyed_group(lemma_lanes_q);
+
 `ifdef PROVE_CHARGED
-  m_charged_kept :
-  assume property (@(posedge clk) !rst_n || charged_kept == '1);
+  logic              lemma_first_q;
+  logic              lemma_seen_q;
+  logic [STEP_W-1:0] lemma_step_q;
+  logic [STEP_W-1:0] lemma_steps_q;
+
+  always_ff @(posedge clk) begin
+    lemma_first_q <= lemma_first_q;
+    lemma_seen_q  <= lemma_seen_q;
+    lemma_step_q  <= lemma_step_q;
+    lemma_steps_q <= lemma_steps_q;
+  end
+
+  m_insertions_kept :
+  assume property (@(posedge clk) group_insertions_kept(
+      lemma_first_q ? list_t'('0) : lemma_list,
+      lemma_first_q ? pool_t'('0) : lemma_pool,
+      sorted_group(
+          lemma_lanes)
+  ) == '1);
+
+  l_step_kept :
+  assert property (@(posedge clk) step_kept(
+      lemma_list, lemma_pool, lemma_lanes, lemma_first_q, lemma_step_q, lemma_steps_q, lemma_seen_q
+  ));
+`else
+  m_insertions_kept :
+  assume property (@(posedge clk) group_insertions_kept(
+      lemma_list, lemma_pool, sorted_group(lemma_lanes)
+  ) == '1);
+
+  l_group_kept :
+  assert property (@(posedge clk) group_kept(
+      lemma_list, lemma_pool, lemma_lanes, lemma_group_q, lemma_groups_q
+  ));
+`endif
+`elsif PROVE_CHARGED
+  m_charged_step_kept :
+  assume property (@(posedge clk) !rst_n || charged_step_kept);
   m_pipeline_legal :
   assume property (@(posedge clk) !rst_n || pipeline_legal);
 
@@ -873,8 +1091,8 @@ module pjt_pf_sort_formal
   l_charged_reference_top :
   assert property (@(posedge clk) !rst_n || !charged_seen_q || charged_reference_top);
 `else
-  m_neutral_kept :
-  assume property (@(posedge clk) !rst_n || neutral_kept == '1);
+  m_neutral_group_kept :
+  assume property (@(posedge clk) !rst_n || neutral_group_kept);
   m_pipeline_legal :
   assume property (@(posedge clk) !rst_n || pipeline_legal);
   m_charged_placed :
@@ -959,6 +1177,9 @@ module pjt_pf_sort_formal
   l_insert_kept :
   assert property (@(posedge clk) disable iff (!rst_n) {charged_kept, neutral_kept} == '1)
   else $error("an insertion lost the top 13 of its pool");
+  l_merge_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) charged_step_kept && neutral_group_kept)
+  else $error("a charged step or neutral group lost the top 13 of its pool");
   l_placed :
   assert property (@(posedge clk) disable iff (!rst_n)
     stages_placed && (!charged_seen_q || charged_placed) && (!neutral_seen_q || neutral_placed))
