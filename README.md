@@ -1,25 +1,27 @@
 # Pericona-JTP
 
-This repository holds two blocks of the level-1 calorimeter trigger, each
-usable alone: the jet processor (`pjt_top`), which is described first, and
-the trigger classifier (`pjt_bdt_top`), which scores the jet lists of
-several jet processors with boosted decision trees and is described in its
-own section below. Both share the build, the test command and the tool
-setup.
+This repository holds three blocks of the level-1 calorimeter trigger, each
+usable alone: the jet processor (`pjt_top`), which is described first, the
+trigger classifier (`pjt_bdt_top`), which scores the jet lists of several
+jet processors with boosted decision trees, and the particle-flow and
+pile-up correlator (`pjt_pf_top`), which joins track-trigger tracks to the
+jet processors' clusters. The two companion blocks are described in their
+own sections below. All three share the build, the test command and the
+tool setup.
 
 ## Repository layout
 
 | Folder | Content |
 |---|---|
-| `rtl/` | RTL of both blocks (`pjt_bdt_*` is the classifier), file lists `build_cluster.f`, `build_tag.f` and `build_bdt.f`, bound checkers in `rtl/checkers/` with `checkers.f`, `checkers_tag.f` and `checkers_bdt.f`, lint waivers |
-| `dv/model/` | NumPy reference models of the jet processor (`pjt_model`) and the classifier (`pjt_bdt_model`) |
-| `dv/tb/` | cocotb and pyuvm testbenches of the two tops (`pjt_tb`, `pjt_bdt_tb`) |
+| `rtl/` | RTL of the three blocks (`pjt_bdt_*` is the classifier, `pjt_pf_*` the correlator, `pjt_apb_port` and `pjt_counter` are shared register modules of the correlator), file lists `build_cluster.f`, `build_tag.f`, `build_bdt.f` and `build_pf.f`, bound checkers in `rtl/checkers/` with `checkers.f`, `checkers_tag.f`, `checkers_bdt.f` and `checkers_pf.f`, lint waivers |
+| `dv/model/` | NumPy reference models of the jet processor (`pjt_model`), the classifier (`pjt_bdt_model`) and the correlator (`pjt_pf_model`) |
+| `dv/tb/` | cocotb and pyuvm testbenches of the three tops (`pjt_tb`, `pjt_bdt_tb`, `pjt_pf_tb`) |
 | `dv/tests/` | model, unit, top-level, system and gate-level tests, and the trained test ensemble in `dv/tests/cases/bdt_ensemble/` |
 | `dv/mutants/` | mutant table, draw and runner |
 | `formal/` | SymbiYosys proofs and their simulation harnesses (see `formal/README.rst`) |
 | `doc/` | interface specification, test plan and design review record |
 | `syn/` | timing constraints, layout settings and the layout report check |
-| `include/` | C register headers (`pjt_regs.h`, `pjt_bdt_regs.h`) |
+| `include/` | C register headers (`pjt_regs.h`, `pjt_bdt_regs.h`, `pjt_pf_regs.h`) |
 | `tools/` | make includes, scripts and versions of the tools behind each step (see `tools/README.rst`) |
 
 ## Build and test
@@ -31,11 +33,10 @@ make lint test elab coverage formal mutants
 ```
 
 `.ci/run` calls it as one parallel make over every core and prints the wall
-and CPU time of each target. The last full run of `.ci/run` took 1,746 s
-(29 minutes) on 8 cores that layout and gate-level jobs shared, against an
-aim of half an hour. Its targets used 3,664 s (test), 1,903 s (coverage),
-1,855 s (formal) and 3,041 s (mutants) of CPU time. The three proofs of the
-tree engine (about 520 s of CPU) joined `make formal` after that run.
+and CPU time of each target. The last full run of `.ci/run`, in a clean
+clone with an empty HOME, took 1,902 s (32 minutes) on 8 cores, against an
+aim of half an hour. Its targets used 4,230 s (test), 2,040 s (coverage),
+4,179 s (formal) and 3,987 s (mutants) of CPU time.
 
 `make venv` installs the pinned Python packages of `dv/requirements.txt`
 into `build/venv`, and every target that needs them calls it. The targets
@@ -44,15 +45,16 @@ versions are listed in `tools/README.rst`.
 
 | Target | What it runs |
 |---|---|
-| `lint` | Verilator `-Wall` and slang on each build of the jet processor and on the classifier at (P, E) = (4, 4), (2, 1) and (8, 8), waivers in `rtl/lint_waivers.vlt` |
-| `test` | model tests, unit testbenches of the link, sort, tagger and tree engine units, top-level tests of both jet processor builds and of the classifier at three sizes on the simulator, some from a random start state, the system test of two jet processors feeding a classifier, and the formal properties in simulation |
-| `elab` | synthesis elaboration of each build and classifier size, refusing latches, combinational loops, undriven or multiply driven nets and reads past the end of an array |
+| `lint` | Verilator `-Wall` and slang on each build of the jet processor, on the classifier at (P, E) = (4, 4), (2, 1) and (8, 8) and on the correlator at (P, T) = (2, 2), (1, 1) and (4, 4), waivers in `rtl/lint_waivers.vlt` |
+| `test` | model tests, unit testbenches of the link, sort, tagger and tree engine units and of the correlator's link unit, top-level tests of both jet processor builds and of the classifier and the correlator at three sizes on the simulator, some from a random start state, the system tests of two jet processors feeding a classifier and of a jet processor and two track links feeding a correlator, and the formal properties in simulation |
+| `elab` | synthesis elaboration of each build and of each classifier and correlator size, refusing latches, combinational loops, undriven or multiply driven nets and reads past the end of an array |
 | `coverage` | the same cocotb tests on Verilator, line, branch and cover point counts of each block in `build/coverage/summary.md`, failing below 90 % or on an unhit cover point |
-| `formal` | SymbiYosys proofs of the jet processor at 4 rings by 6 sectors and of the classifier at two inputs and one engine (`formal/README.rst`) |
+| `formal` | SymbiYosys proofs of the jet processor at 4 rings by 6 sectors, of the classifier at two inputs and one engine and of the correlator at one input and one link (`formal/README.rst`) |
 | `mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL, beside the equivalence proofs of the survivors |
 | `synth` | both jet processor builds at the ASAP7 slow corner, area per unit and worst slack in `build/synth/summary.md` |
 | `synth-bdt` | the classifier at (4, 4) and (8, 8), area per unit, worst slack and the latest paths in `build/synth/bdt_summary.md` |
-| `pnr` | synthesis, every unit layout of both blocks at both corners, equivalence of each routed netlist, a traffic test and a reset check on the synthesized netlists (outside the test command); `pnr-bdt` runs the classifier's steps alone |
+| `synth-pf` | the correlator at (2, 2) and (4, 4), area per unit, worst slack and the latest paths in `build/synth/pf_summary.md` |
+| `pnr` | synthesis, every unit layout of the three blocks at both corners, equivalence of each routed netlist, a traffic test and a reset check on the synthesized netlists (outside the test command); `pnr-bdt` and `pnr-pf` run the classifier's and the correlator's steps alone |
 
 Test inputs written by the project go in `dv/tests/cases/` and files taken
 from elsewhere in `dv/tests/fixtures/`. Test cases that fail on the design
@@ -348,3 +350,146 @@ below. None of them is a known data corruption or hang.
 | Gate-level checks run without timing | The synthesized netlist runs with the typical-corner cell models and no delays. |
 | Some expected values in directed tests come from the testbench's own feature estimate | The score checks of the value tests compute the features with the testbench's estimate, not with an independent model. Every beat is also compared with the reference model. |
 | The register file and the counters repeat the jet processor's APB access logic and counter blocks | The jet processor is released and keeps its RTL, so no shared module was made. |
+
+## Particle-flow correlator
+
+The particle-flow and pile-up correlator (`pjt_pf_top`) is the second
+companion block of the jet processor, and it is usable alone. Every crossing
+it takes the output frames of one or more jet processors and the frames of
+one or more track-trigger links, aligns them by bunch counter in
+four-crossing buffers, finds the primary vertex from a pT-weighted z0
+histogram, links every track to its nearest cluster, and forms particle-flow
+candidates. Every track from the primary vertex is a charged candidate, and
+the calorimeter energy of a cluster that its tracks do not explain becomes a
+neutral candidate, weighted against pile-up by a PUPPI-style weight from the
+nearby primary-vertex tracks. One frame of 14 beats with the event sums and
+the 13 leading candidates leaves at a fixed latency. The block runs on the
+same 560 MHz clock, 14 clocks per crossing, with its own APB4 port and orbit
+marker input. The number of calorimeter inputs (`NUM_CALO`, 1 to 4,
+default 2) and of track links (`NUM_TRACK`, 1 to 4, default 2) are
+parameters.
+
+This is release 1.0 of the correlator (VERSION register 0x00010000). Every
+feature of its specification is built and tested at its top level, and no
+data corruption or hang is known. The checks that did not pass and the
+limits of the proofs are listed under its known issues below.
+
+```
+ calo_valid/data ──► pjt_pf_input ──► pjt_pf_vertex ──► pjt_pf_link ──► pjt_pf_puppi ──► pjt_pf_sort ──► pjt_pf_out ──► out_valid
+ track_valid/data    (receivers,      (histogram,       (T x C pairs,   (energy,         (charged and    (14-beat     out_data
+ orbit_marker ──►     CRC, buffers,    three-bin sums,   link, track     remainder,       neutral top 13, frame)         ▲
+                      timer, cuts,     vertex, replay)   and PUPPI sums, alpha code,      HT, counts)                    │
+                      verdict)                           charged cands)  weights)                                        │
+                          │                                                                                              │
+                          └──────────────────────────────────── verdict ─────────────────────────────────────────────────┘
+ APB4 ◄──► pjt_pf_regs (shared APB port and counters, shadows, epoch banks, weight table, status)
+```
+
+### Features
+
+* P cluster-frame receivers (the classifier's receiver, unchanged) and T
+  track-frame receivers with beat types, back-to-back frames and a CRC-16
+  trailer, four-slot buffers by bunch counter, and arrival windows of 49
+  cycles (clusters) and 42 cycles (tracks) with the same latency whichever
+  kind of input is latest.
+* The jet processor's crossing timer with an 8-bit alignment delay, orbit
+  checks, resync and drain, and late or early frames counted as alignment
+  errors.
+* Track cuts, a 32-bin pT-weighted z0 histogram with three-bin sums and a
+  pipelined compare tree, and a 12-clock replay of the track stream once the
+  vertex is known.
+* T x C pair units with clamped eta and wrapped phi distances, the nearest
+  cluster link, saturating track sums, and PUPPI sums through a generated
+  reciprocal table (`rtl/pjt_pf_recip_table.py`) and pipelined 16 by 13
+  products.
+* Neutral finish of four clusters a clock: calibration, remainder, alpha
+  code and a 64-entry weight table in the configuration bank.
+* Two chained top-13 registers (charged, then neutral), HT and candidate
+  counts, and a 14-beat output frame every crossing, back to back at full
+  rate.
+* Shadowed configuration in two epoch banks, including the weight table, with
+  range checks answered by PSLVERR, and the APB access logic and saturating
+  counters as shared modules (`pjt_apb_port`, `pjt_counter`).
+
+The interface is specified in `doc/pf_interface.rst`, the software register
+header is `include/pjt_pf_regs.h`, and the test plan and review record have
+correlator sections in `doc/test_plan.rst` and `doc/design_review.rst`. The
+file list is `rtl/build_pf.f` with the bound checkers in
+`rtl/checkers_pf.f`, and the make targets are in `pf.mk`.
+
+### Measured results
+
+The results below were measured on the current RTL. Each figure names the
+make target that measured it. P is the number of calorimeter inputs and T
+the number of track links.
+
+| Figure | Result | Limit | Target that measured it |
+|---|---|---|---|
+| Correlator tests | 386 passed, 0 failed | | `make test` (targets `pf-*` and `formal-sim-pf-*`) |
+| Latency, last beat of the latest input to the last output beat | 44 clocks at (1, 1), 45 at (2, 2), 47 at (3, 3), 48 at (4, 4), constant, equal with a calorimeter input latest and with a track link latest | 49 | `make test` (`test_pf_latency`, `test_pf_random`) |
+| Crossings in, frames out, 2,000-crossing runs with 12 tracks on every link and six clusters on every input | 2,000 and 2,000 at (2, 2) and at (4, 4), one frame every 14 clocks, every frame equal to the model | no drop | `make test` (`test_pf_throughput`) |
+| A jet processor (cluster build) and two track links feeding a one-input correlator | every frame equal to the two models chained, two runs of 36 and 48 crossings | all | `make test` (`pf-system`) |
+| Cell area, slow corner | 16,880 um2 at (2, 2), 35,824 um2 at (4, 4) | | `make synth-pf` |
+| Worst setup slack at 1,786 ps before placement, by the synthesis estimate of the routed layout, 100 ps kept free for routing | +127 ps at (2, 2), +126 ps at (4, 4) | 0 | `make synth-pf` |
+| Routed layouts with every net routed, no DRC violation and no negative slack at either corner | 8 of 8 | all | `make pnr-layout-pf` and `make pnr-check-pf` |
+| Routed netlists proved equal to their RTL | 7 of 8, and the whole block with its reset synchronizer boxed (known issues) | all | `make pnr-equiv-pf`, `make pnr-equiv-box-pjt_pf_top_p1t1` |
+| Synthesized netlist at (2, 2), `test_pf_random` against the model | 4 of 4 tests passed, 184 frames equal to the model, latency 45 | all | `make gate-sim-pf` |
+| Synthesized netlist from unknown state, control outputs known after reset | yes | yes | `make gate-reset-x-pf` |
+| Line, branch and cover point coverage of the correlator at (2, 2) and of the link testbench at (4, 4) | 501 of 501 lines, 356 of 356 branches, 89 of 89 cover points | 90 %, every point | `make coverage` |
+| Mutants of the correlator (m62 to m91) | 28 killed, 2 proved equivalent (m72, m91), none waived | at most two waived | `make mutants` |
+| Frames neither lost nor duplicated, at their latency, with their crossing's header, P = 1, T = 1 | bounded check, depth 170 | | `make formal` (`pf_frames`) |
+| Chained top-13 registers equal to a full sort, T = 1 | proved by k-induction, nine proofs of depth 1 to 3, the reference lists on their key fields (`formal/README.rst`) | | `make formal` (`pf_sort*`) |
+| Link equal to a reference nearest-cluster search, P = 1, T = 1 | proved by k-induction, depth 10 | | `make formal` (`pf_link`) |
+
+The cell area per unit from `make synth-pf` is listed in the following
+table. The pair units of the link grow with P x T and make up most of the
+block at (4, 4).
+
+| Unit | (2, 2) (um2) | (4, 4) (um2) |
+|---|---|---|
+| pjt_pf_input | 3,459 | 6,864 |
+| pjt_pf_vertex | 2,688 | 3,439 |
+| pjt_pf_link | 5,659 | 19,677 |
+| pjt_pf_puppi | 1,014 | 1,109 |
+| pjt_pf_sort | 2,298 | 2,766 |
+| pjt_pf_out | 117 | 126 |
+| pjt_pf_regs | 1,643 | 1,841 |
+| Total | 16,880 | 35,824 |
+
+#### Layouts
+
+The correlator has about 117,000 cells at (2, 2) and 256,000 at (4, 4), so
+it is laid out unit by unit, each unit at its largest size, and as a whole
+block at one input of each kind, from the jet processor's settings
+(`syn/config.mk`) and constraint file (`syn/pjt_top.sdc`), with the same
+port timing. Every RTL file of the correlator is in at least one routed
+layout. The results are listed in the following table (slack in ps, area of
+standard cells in um2, cells after routing with taps and buffers).
+
+| Layout | Unit | Size | Cells | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Routed | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| pjt_pf_link_p4t4 | pjt_pf_link | P = 4, T = 4 | 191,136 | 22,970 | +124 | +829 | +57 | +6 | 0 | yes | pass |
+| pjt_pf_input_p4t4 | pjt_pf_input | P = 4, T = 4 | 68,846 | 8,731 | +384 | +721 | +44 | +8 | 0 | yes | pass |
+| pjt_pf_vertex_t4 | pjt_pf_vertex | T = 4 | 34,693 | 4,322 | +47 | +757 | +53 | +7 | 0 | yes | pass |
+| pjt_pf_sort_t4 | pjt_pf_sort | T = 4 | 27,084 | 3,431 | +224 | +841 | +24 | +8 | 0 | yes | pass |
+| pjt_pf_regs_p4t4 | pjt_pf_regs | P = 4, T = 4 | 17,095 | 2,283 | +273 | +867 | +20 | +9 | 0 | yes | pass |
+| pjt_pf_puppi_p4 | pjt_pf_puppi | P = 4 | 14,263 | 1,573 | +210 | +830 | +18 | +8 | 0 | yes | pass |
+| pjt_pf_out | pjt_pf_out | full size | 2,186 | 225 | +1069 | +1226 | +23 | +8 | 0 | yes | pass |
+| pjt_pf_top_p1t1 | pjt_pf_top | P = 1, T = 1 | 95,839 | 12,423 | +152 | +838 | +65 | +7 | 0 | yes | no answer; boxed: pass |
+
+### Known issues
+
+The open checks and limits of the correlator's verification are listed
+below. None of them is a known data corruption or hang.
+
+| Item | Reason |
+|---|---|
+| Equivalence of the whole-block layout at one input of each kind has no answer | The checker stops on the reset synchronizer's second flop, as for the other two blocks. With the synchronizer compared at its pins as a box, the layout is proved equal with the control rule on. The plain check is counted as failed. |
+| The frame proof is bounded | Depth 170 from reset. That the depth reaches a lock, a resync with crossings in flight, the drain and a second lock follows from the cycle numbers of the specification and was not shown by a cover trace. The sort's held candidate list is left free in that proof. |
+| The sort reference proofs work on the key fields | The reference lists of the two reference proofs and their two lemmas keep only the valid bit, the weighted pT and the index. The other fields follow the index by the argument of `formal/README.rst`, and the full-width lists are compared in simulation (`formal-sim-pf-sort`). All correlator proofs run at one input and one link. |
+| Two mutant proofs assume whole crossings | m72 and m91 are proved for track streams that arrive as whole crossings, which the crossing timer guarantees. m91 is proved equal only in the cycles in which the link reads the vertex. |
+| Some mutants are killed by a bound checker alone | m62, m89 and m90 make a checker assertion fail, which fails the run, while the cocotb checks of their test pass. m79 is killed by one seeded case whose energy lands on the threshold. |
+| The 32-bit counters are not tested at saturation | They would need 2^32 events. The 16-bit ORBIT_ERROR_COUNT is tested at saturation (`test_pf_saturation`), and every counter is the shared `pjt_counter`. |
+| Thinnest layout margin | The vertex unit layout has +47 ps at the slow corner, on the path from its input port (357 ps input delay) into the histogram. In the block the same path starts at a flop of the input unit. |
+| Gate-level checks run without timing | The synthesized netlist runs with the typical-corner cell models and no delays. Layout DRC is the router's own check. |
+| Repeated code | The input unit repeats the classifier input unit's timer instance and drain flush, and the register file's decode and read mux follow the shape of the other two register files, which are released and keep their own. The correlator's testbench agents and gate-level and formal wrappers repeat the classifier's in form. |
