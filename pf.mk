@@ -60,17 +60,13 @@ PF_TEST_TARGETS = pf-model pf-system $(PF_UNIT_TEST_TARGETS) \
                     $(foreach size,$(subst $(comma), ,$(lastword $(subst :, ,$(entry)))),\
                       pf-top-$(firstword $(subst :, ,$(entry)))-$(size)))
 
-pf-top-%-default: venv
-	$(call run_cocotb,$(PF_TOP),-f $(PF_F) -f $(PF_CHECK_F),test_pf_$*,$(PF_TEST_PATH),$(call pf_params,default),$(TEST_DIR)/pf_$*_default,$(SEED),$(PF_EXTRA_$*))
+# One pattern rule for each size of PF_SIZES
+define pf_top_rule
+pf-top-%-$(1): venv
+	$$(call run_cocotb,$$(PF_TOP),-f $$(PF_F) -f $$(PF_CHECK_F),test_pf_$$*,$$(PF_TEST_PATH),$$(call pf_params,$(1)),$$(TEST_DIR)/pf_$$*_$(1),$$(SEED),)
+endef
 
-pf-top-%-small: venv
-	$(call run_cocotb,$(PF_TOP),-f $(PF_F) -f $(PF_CHECK_F),test_pf_$*,$(PF_TEST_PATH),$(call pf_params,small),$(TEST_DIR)/pf_$*_small,$(SEED),$(PF_EXTRA_$*))
-
-pf-top-%-large: venv
-	$(call run_cocotb,$(PF_TOP),-f $(PF_F) -f $(PF_CHECK_F),test_pf_$*,$(PF_TEST_PATH),$(call pf_params,large),$(TEST_DIR)/pf_$*_large,$(SEED),$(PF_EXTRA_$*))
-
-pf-top-%-mid: venv
-	$(call run_cocotb,$(PF_TOP),-f $(PF_F) -f $(PF_CHECK_F),test_pf_$*,$(PF_TEST_PATH),$(call pf_params,mid),$(TEST_DIR)/pf_$*_mid,$(SEED),$(PF_EXTRA_$*))
+$(foreach entry,$(PF_SIZES),$(eval $(call pf_top_rule,$(firstword $(subst :, ,$(entry))))))
 
 # ------------------------------------------------------------------------------
 # Synthesis
