@@ -1,12 +1,10 @@
 # =============================================================================
-# agents.py : clock, pin drivers, APB agent and output monitor
+# agents.py : clock, pin drivers and output monitor
 # =============================================================================
-import logging
-
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import Event, ReadOnly, RisingEdge
-from cocotbext.apb import ApbBus, ApbMaster
+from pjt_bdt_tb.agents import Access, ApbAgent, ApbItem
 from pyuvm import uvm_component, uvm_driver, uvm_sequence_item, uvm_sequencer
 
 from .stimulus import OUT_BEATS
@@ -163,86 +161,8 @@ class TrackAgent(StreamAgent):
 
 
 # -----------------------------------------------------------------------------
-# APB agent
-# -----------------------------------------------------------------------------
-class ApbItem(uvm_sequence_item):
-    def __init__(self, name, op):
-        super().__init__(name)
-        self.op = op
-
-
-class ApbDriver(uvm_driver):
-    """Hands each access to the cocotbext-apb master, at its planned setup cycle if it has one.
-
-    The master is built without PSLVERR, so it never raises on an error
-    response. The monitor takes PSLVERR from the pins.
-    """
-
-    def connect_phase(self):
-        self.timebase = self.cdb_get("timebase")
-        self.dut = self.timebase.dut
-        bus = ApbBus.from_prefix(self.dut, "apb", optional_signals=["penable", "pstrb", "pprot"])
-        self.master = ApbMaster(bus, self.dut.clk, timeout_max=1000)
-        self.master.return_int = True
-        self.master.log.setLevel(logging.WARNING)
-        self.late = []
-        self.issued = []
-
-    async def run_phase(self):
-        while True:
-            item = await self.seq_item_port.get_next_item()
-            await self.issue(item.op)
-            self.seq_item_port.item_done()
-
-    async def issue(self, op):
-        if op.cycle is not None:
-            # The master sets up an access in the cycle after it is queued
-            if self.timebase.cycle >= op.cycle:
-                self.late.append(f"{op} planned for cycle {op.cycle}, bus free only in cycle "
-                                 f"{self.timebase.cycle + 1}")
-            await self.timebase.sampled(op.cycle - 1)
-        self.issued.append(op)
-        if op.write:
-            await self.master.write(op.addr, op.data, strb=op.strb)
-        else:
-            op.result = await self.master.read(op.addr)
-
-
-class ApbAgent(uvm_component):
-    def build_phase(self):
-        self.sequencer = uvm_sequencer("sequencer", self)
-        self.driver = ApbDriver("driver", self)
-
-    def connect_phase(self):
-        self.driver.seq_item_port.connect(self.sequencer.seq_item_export)
-
-
-# -----------------------------------------------------------------------------
 # Monitor
 # -----------------------------------------------------------------------------
-class Access:
-    """An APB access as seen at the pins."""
-
-    __slots__ = ("setup_cycle", "write", "addr", "wdata", "strb", "ready_cycle", "prdata", "pslverr",
-                 "prdata_unknown")
-
-    def __init__(self, setup_cycle, write, addr, wdata, strb):
-        self.setup_cycle = setup_cycle
-        self.write = write
-        self.addr = addr
-        self.wdata = wdata
-        self.strb = strb
-        self.ready_cycle = None
-        self.prdata = None
-        self.pslverr = None
-        self.prdata_unknown = False
-
-    def __repr__(self):
-        kind = "write" if self.write else "read"
-        data = f" {self.wdata:#010x} strb {self.strb:#x}" if self.write else ""
-        return f"{kind} {self.addr:#05x}{data} set up in cycle {self.setup_cycle}"
-
-
 class OutputFrame:
     __slots__ = ("header_cycle", "beats")
 
