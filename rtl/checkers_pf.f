@@ -11,4 +11,5 @@ rtl/checkers/pjt_pf_puppi_checker.sv
 rtl/checkers/pjt_pf_sort_checker.sv
 rtl/checkers/pjt_pf_out_checker.sv
 // regs
+rtl/checkers/pjt_apb_port_checker.sv
 rtl/checkers/pjt_pf_regs_checker.sv

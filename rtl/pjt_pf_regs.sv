@@ -205,6 +205,7 @@ module pjt_pf_regs
   logic [WORD_W-1:0] write_word;
   logic              bus_error;
   logic [DATA_W-1:0] read_value;
+  logic              access_start;
   logic              write_commit;
   logic [DATA_W-1:0] write_keep;
   logic [DATA_W-1:0] write_bits;
@@ -226,6 +227,11 @@ module pjt_pf_regs
       .apb_pslverr         (apb_pslverr),
       .regs_port_error     (bus_error),
       .regs_port_read_data (read_value),
+      .regs_port_hold      (1'b0),
+      .regs_port_cancel    (1'b0),
+      .regs_port_late      (1'b0),
+      .regs_port_late_data ('0),
+      .port_regs_start     (access_start),
       .port_regs_word      (bus_word),
       .port_regs_write     (write_commit),
       .port_regs_write_word(write_word),
@@ -646,8 +652,8 @@ module pjt_pf_regs
   logic unused_bits;
 
   // Read-only registers never reach a write, so their write decode is dropped.
-  assign unused_bits = ^{control_bits.reserved, control_keep.reserved, control_keep.resync,
-      control_keep.counter_clear, write_keep[DATA_W-1:HIST_SUM_W], write_decode.id,
+  assign unused_bits = ^{access_start, control_bits.reserved, control_keep.reserved,
+      control_keep.resync, control_keep.counter_clear, write_keep[DATA_W-1:HIST_SUM_W], write_decode.id,
       write_decode.version, write_decode.size, write_decode.status, write_decode.crossing_count,
       write_decode.empty_count, write_decode.orbit_error_count, write_decode.no_vertex_count,
       write_decode.overflow_count, write_decode.pileup_count, write_decode.calo_framing_count,
