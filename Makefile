@@ -118,7 +118,7 @@ formal-sim-out-tag: venv
 TEST_TARGETS = test-model test-unit-sort test-unit-sort-small test-unit-link test-unit-tag \
                $(TOP_TARGETS) $(RANDOM_STATE_TARGETS) $(FORMAL_SIM_TARGETS) \
                $(BDT_TEST_TARGETS) $(BDT_UNIT_TEST_TARGETS) $(BDT_FORMAL_SIM_TARGETS) \
-               $(PF_TEST_TARGETS) $(PF_FORMAL_SIM_TARGETS)
+               $(PF_TEST_TARGETS) $(PF_FORMAL_SIM_TARGETS) $(SHARED_FORMAL_SIM_TARGETS)
 
 # Started first, because they set the length of a parallel run
 TEST_FIRST ?= top-tag-test_top_random top-tag-test_top_random_faults top-tag-test_top_cover \
@@ -181,6 +181,7 @@ include dv/mutants/mutants.mk
 include formal/equiv/equiv.mk
 include formal/formal.mk
 include formal/pf_formal.mk
+include formal/shared_formal.mk
 
 CLUSTER_UNITS = pjt_link pjt_regs pjt_pileup pjt_window pjt_seed pjt_sort pjt_out
 TAG_UNITS     = $(CLUSTER_UNITS) pjt_map pjt_tag
