@@ -30,10 +30,13 @@ EXCLUDED = {"pjt_pkg.sv", "pjt_top.sv", "pjt_bdt_pkg.sv", "pjt_bdt_top.sv", "pjt
             "pjt_pf_pkg.sv", "pjt_pf_top.sv", "pjt_pf_recip_table.sv"}
 
 # Files of the classifier and the correlator; every other file belongs to the
-# jet processor. The shared APB port and counter serve only the correlator.
+# jet processor. The shared register and input modules are built by every block
+# that uses them, but their lines count toward the correlator alone, whose
+# register and error tests already exercise them. This keeps one row per line
+# and leaves the other blocks' units as they were drawn.
 CLASSIFIER_PREFIX = "pjt_bdt_"
 CORRELATOR_PREFIX = "pjt_pf_"
-CORRELATOR_SHARED = {"pjt_apb_port.sv", "pjt_counter.sv"}
+CORRELATOR_SHARED = {"pjt_apb_port.sv", "pjt_counter.sv", "pjt_error_log.sv", "pjt_input_timer.sv"}
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "class", "target", "module"]
 
 # -----------------------------------------------------------------------------
@@ -49,6 +52,8 @@ UNIT_PREFIXES = [
     ("pjt_pf_regs", "pf_regs"),
     ("pjt_apb_port", "pf_regs"),
     ("pjt_counter", "pf_regs"),
+    ("pjt_error_log", "pf_regs"),
+    ("pjt_input_timer", "pf_input"),
     ("pjt_bdt_input", "bdt_input"),
     ("pjt_bdt_merge", "bdt_merge"),
     ("pjt_bdt_feature", "bdt_feature"),
