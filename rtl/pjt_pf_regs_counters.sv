@@ -51,126 +51,88 @@ module pjt_pf_regs_counters
 );
 
   // ---------------------------------------------------------------------------
-  // Sticky flags
+  // Calorimeter inputs
   // ---------------------------------------------------------------------------
-  // A new error in the cycle of a write 1 to clear keeps its bit set.
-  logic [ NUM_CALO-1:0] calo_framing_sticky_q;
-  logic [ NUM_CALO-1:0] calo_align_sticky_q;
-  logic [ NUM_CALO-1:0] calo_upstream_sticky_q;
-  logic [NUM_TRACK-1:0] track_framing_sticky_q;
-  logic [NUM_TRACK-1:0] track_crc_sticky_q;
-  logic [NUM_TRACK-1:0] track_align_sticky_q;
+  pjt_error_log #(
+      .SOURCES(NUM_CALO),
+      .COUNT_W(ERROR_COUNT_W)
+  ) u_calo_framing_log (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_log_count_clear (regs_counters_clear),
+      .regs_log_sticky_clear(regs_counters_calo_framing_clear),
+      .unit_log_error       (input_regs_calo_framing_error),
+      .log_regs_sticky      (counters_regs_calo_framing_sticky),
+      .log_regs_count       (counters_regs_calo_framing_count)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      calo_framing_sticky_q  <= '0;
-      calo_align_sticky_q    <= '0;
-      calo_upstream_sticky_q <= '0;
-    end else begin
-      calo_framing_sticky_q  <= (calo_framing_sticky_q & ~regs_counters_calo_framing_clear) |
-          input_regs_calo_framing_error;
-      calo_align_sticky_q    <= (calo_align_sticky_q & ~regs_counters_calo_align_clear) |
-          input_regs_calo_align_error;
-      calo_upstream_sticky_q <= (calo_upstream_sticky_q & ~regs_counters_calo_upstream_clear) |
-          input_regs_calo_upstream_empty;
-    end
-  end
+  pjt_error_log #(
+      .SOURCES(NUM_CALO),
+      .COUNT_W(ERROR_COUNT_W)
+  ) u_calo_align_log (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_log_count_clear (regs_counters_clear),
+      .regs_log_sticky_clear(regs_counters_calo_align_clear),
+      .unit_log_error       (input_regs_calo_align_error),
+      .log_regs_sticky      (counters_regs_calo_align_sticky),
+      .log_regs_count       (counters_regs_calo_align_count)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      track_framing_sticky_q <= '0;
-      track_crc_sticky_q     <= '0;
-      track_align_sticky_q   <= '0;
-    end else begin
-      track_framing_sticky_q <= (track_framing_sticky_q & ~regs_counters_track_framing_clear) |
-          input_regs_track_framing_error;
-      track_crc_sticky_q     <= (track_crc_sticky_q & ~regs_counters_track_crc_clear) |
-          input_regs_track_crc_error;
-      track_align_sticky_q   <= (track_align_sticky_q & ~regs_counters_track_align_clear) |
-          input_regs_track_align_error;
-    end
-  end
-
-  assign counters_regs_calo_framing_sticky  = calo_framing_sticky_q;
-  assign counters_regs_calo_align_sticky    = calo_align_sticky_q;
-  assign counters_regs_calo_upstream_sticky = calo_upstream_sticky_q;
-  assign counters_regs_track_framing_sticky = track_framing_sticky_q;
-  assign counters_regs_track_crc_sticky     = track_crc_sticky_q;
-  assign counters_regs_track_align_sticky   = track_align_sticky_q;
+  pjt_error_log #(
+      .SOURCES(NUM_CALO),
+      .COUNT_W(ERROR_COUNT_W)
+  ) u_calo_upstream_log (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_log_count_clear (regs_counters_clear),
+      .regs_log_sticky_clear(regs_counters_calo_upstream_clear),
+      .unit_log_error       (input_regs_calo_upstream_empty),
+      .log_regs_sticky      (counters_regs_calo_upstream_sticky),
+      .log_regs_count       (counters_regs_calo_upstream_count)
+  );
 
   // ---------------------------------------------------------------------------
-  // Per-input counters
+  // Track links
   // ---------------------------------------------------------------------------
+  pjt_error_log #(
+      .SOURCES(NUM_TRACK),
+      .COUNT_W(ERROR_COUNT_W)
+  ) u_track_framing_log (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_log_count_clear (regs_counters_clear),
+      .regs_log_sticky_clear(regs_counters_track_framing_clear),
+      .unit_log_error       (input_regs_track_framing_error),
+      .log_regs_sticky      (counters_regs_track_framing_sticky),
+      .log_regs_count       (counters_regs_track_framing_count)
+  );
 
-  for (genvar source = 0; source < NUM_CALO; source++) begin : g_calo
-    pjt_counter #(
-        .COUNT_W(ERROR_COUNT_W),
-        .STEP_W (1)
-    ) u_framing_count (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .clear(regs_counters_clear),
-        .step (input_regs_calo_framing_error[source]),
-        .count(counters_regs_calo_framing_count[source])
-    );
+  pjt_error_log #(
+      .SOURCES(NUM_TRACK),
+      .COUNT_W(ERROR_COUNT_W)
+  ) u_track_crc_log (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_log_count_clear (regs_counters_clear),
+      .regs_log_sticky_clear(regs_counters_track_crc_clear),
+      .unit_log_error       (input_regs_track_crc_error),
+      .log_regs_sticky      (counters_regs_track_crc_sticky),
+      .log_regs_count       (counters_regs_track_crc_count)
+  );
 
-    pjt_counter #(
-        .COUNT_W(ERROR_COUNT_W),
-        .STEP_W (1)
-    ) u_align_count (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .clear(regs_counters_clear),
-        .step (input_regs_calo_align_error[source]),
-        .count(counters_regs_calo_align_count[source])
-    );
-
-    pjt_counter #(
-        .COUNT_W(ERROR_COUNT_W),
-        .STEP_W (1)
-    ) u_upstream_count (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .clear(regs_counters_clear),
-        .step (input_regs_calo_upstream_empty[source]),
-        .count(counters_regs_calo_upstream_count[source])
-    );
-  end
-
-  for (genvar link = 0; link < NUM_TRACK; link++) begin : g_track
-    pjt_counter #(
-        .COUNT_W(ERROR_COUNT_W),
-        .STEP_W (1)
-    ) u_framing_count (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .clear(regs_counters_clear),
-        .step (input_regs_track_framing_error[link]),
-        .count(counters_regs_track_framing_count[link])
-    );
-
-    pjt_counter #(
-        .COUNT_W(ERROR_COUNT_W),
-        .STEP_W (1)
-    ) u_crc_count (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .clear(regs_counters_clear),
-        .step (input_regs_track_crc_error[link]),
-        .count(counters_regs_track_crc_count[link])
-    );
-
-    pjt_counter #(
-        .COUNT_W(ERROR_COUNT_W),
-        .STEP_W (1)
-    ) u_align_count (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .clear(regs_counters_clear),
-        .step (input_regs_track_align_error[link]),
-        .count(counters_regs_track_align_count[link])
-    );
-  end
+  pjt_error_log #(
+      .SOURCES(NUM_TRACK),
+      .COUNT_W(ERROR_COUNT_W)
+  ) u_track_align_log (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_log_count_clear (regs_counters_clear),
+      .regs_log_sticky_clear(regs_counters_track_align_clear),
+      .unit_log_error       (input_regs_track_align_error),
+      .log_regs_sticky      (counters_regs_track_align_sticky),
+      .log_regs_count       (counters_regs_track_align_count)
+  );
 
   // ---------------------------------------------------------------------------
   // Frame and orbit counters

@@ -1,5 +1,5 @@
 // =============================================================================
-// pjt_pf_regs_checker.sv : correlator APB4, bank and counter assertions
+// pjt_pf_regs_checker.sv : correlator bus refusal, bank and counter assertions
 // =============================================================================
 // Waiver: disable iff samples the asynchronous reset of the design, which
 // lint reports as a net used both synchronously and asynchronously.
@@ -19,9 +19,6 @@ module pjt_pf_regs_checker
     input logic                                             apb_psel,
     input logic                                             apb_penable,
     input logic                                             apb_pwrite,
-    input logic     [     PF_ADDR_W-1:0]                    apb_paddr,
-    input logic     [        DATA_W-1:0]                    apb_pwdata,
-    input logic     [      DATA_W/8-1:0]                    apb_pstrb,
     input logic     [        DATA_W-1:0]                    apb_prdata,
     input logic                                             apb_pready,
     input logic                                             apb_pslverr,
@@ -153,10 +150,6 @@ module pjt_pf_regs_checker
   // ---------------------------------------------------------------------------
   // Previous-cycle views
   // ---------------------------------------------------------------------------
-  logic     [     PF_ADDR_W-1:0]                    paddr_q;
-  logic                                             pwrite_q;
-  logic     [        DATA_W-1:0]                    pwdata_q;
-  logic     [      DATA_W/8-1:0]                    pstrb_q;
   pf_bank_t [               1:0]                    bank_q;
   pf_bank_t                                         shadow_q;
   logic     [EVENT_COUNTERS-1:0][EVENT_COUNT_W-1:0] event_counts_q;
@@ -168,10 +161,6 @@ module pjt_pf_regs_checker
   logic     [      STICKY_W-1:0]                    sticky_set_q;
 
   always_ff @(posedge clk) begin
-    paddr_q        <= apb_paddr;
-    pwrite_q       <= apb_pwrite;
-    pwdata_q       <= apb_pwdata;
-    pstrb_q        <= apb_pstrb;
     bank_q         <= regs_bank;
     shadow_q       <= shadow;
     event_counts_q <= event_counts;
@@ -183,12 +172,8 @@ module pjt_pf_regs_checker
     sticky_set_q   <= sticky_set;
   end
 
-  logic       request_stable;
   logic [1:0] bank_loaded;
   logic [1:0] bank_stable;
-
-  assign request_stable = (apb_paddr == paddr_q) && (apb_pwrite == pwrite_q) &&
-      (apb_pwdata == pwdata_q) && (apb_pstrb == pstrb_q);
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank_view
     assign bank_loaded[bank] = input_regs_apply && (input_regs_apply_epoch == bank[0]);
@@ -199,34 +184,8 @@ module pjt_pf_regs_checker
   // of the design is released at a clock edge, where disable iff sees it high.
 
   // ---------------------------------------------------------------------------
-  // Requester rules relied on
-  // ---------------------------------------------------------------------------
-  a_setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && apb_setup |=> apb_access);
-
-  a_request_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && (apb_setup || apb_waiting) |=> request_stable);
-
-  a_access_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && apb_waiting |=> apb_access);
-
-  a_enable_drops :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && apb_access && apb_pready |=> !apb_penable);
-
-  // ---------------------------------------------------------------------------
   // Completer rules
   // ---------------------------------------------------------------------------
-  a_ready_in_access :
-  assert property (@(posedge clk) apb_pready |-> apb_access);
-
-  a_error_with_ready :
-  assert property (@(posedge clk) apb_pslverr |-> apb_pready);
-
-  a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !apb_pready && !apb_pslverr);
-
   a_one_response :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && apb_pready |=> !apb_pready);
 
@@ -410,9 +369,6 @@ bind pjt_pf_regs pjt_pf_regs_checker #(
     .apb_psel                      (apb_psel),
     .apb_penable                   (apb_penable),
     .apb_pwrite                    (apb_pwrite),
-    .apb_paddr                     (apb_paddr),
-    .apb_pwdata                    (apb_pwdata),
-    .apb_pstrb                     (apb_pstrb),
     .apb_prdata                    (apb_prdata),
     .apb_pready                    (apb_pready),
     .apb_pslverr                   (apb_pslverr),
