@@ -643,7 +643,7 @@ bits of every register read as zero.
 Offset          Name                     Access  Reset       Fields
 ==============  =======================  ======  ==========  ==================================================
 0x000           ID                       RO      0x504A5046  Block identifier
-0x004           VERSION                  RO      0x00010000  Major [31:16], minor [15:0]
+0x004           VERSION                  RO      0x00010001  Major [31:16], minor [15:0]
 0x008           SIZE                     RO      see fields  CALO [3:0] = P, TRACK [11:8] = T
 0x010           CONTROL                  W1P/RW  0           RESYNC [0] W1P, COUNTER_CLEAR [1] W1P,
                                                              APPLY_HOLD [2] RW

@@ -75,7 +75,7 @@
  * ----------------------------------------------------------------------------
  */
 #define PJT_PF_ID_RESET                          0x504A5046u
-#define PJT_PF_VERSION_RESET                     0x00010000u
+#define PJT_PF_VERSION_RESET                     0x00010001u
 #define PJT_PF_CONTROL_RESET                     0x00000000u
 #define PJT_PF_ALIGN_DELAY_RESET                 0x00000000u
 #define PJT_PF_STATUS_RESET                      0x00000000u

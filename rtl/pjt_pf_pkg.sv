@@ -273,7 +273,7 @@ package pjt_pf_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned PF_ADDR_W = 12;
   localparam logic [31:0] PF_BLOCK_ID = 32'h504A_5046;
-  localparam logic [31:0] PF_BLOCK_VERSION = 32'h0001_0000;
+  localparam logic [31:0] PF_BLOCK_VERSION = 32'h0001_0001;
 
   localparam logic [PF_ADDR_W-1:0] PF_ADDR_ID = 12'h000;
   localparam logic [PF_ADDR_W-1:0] PF_ADDR_VERSION = 12'h004;

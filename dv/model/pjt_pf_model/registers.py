@@ -6,7 +6,7 @@ from dataclasses import dataclass
 from .config import WEIGHTS, Bank
 
 BLOCK_ID = 0x504A5046
-BLOCK_VERSION = 0x00010000
+BLOCK_VERSION = 0x00010001
 ADDR_MASK = 0xFFC
 
 RO = "RO"
