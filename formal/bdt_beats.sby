@@ -13,7 +13,7 @@ depth 150
 abc bmc3
 
 [script]
-read_slang -D FORMAL --top pjt_bdt_top_formal -G NUM_INPUTS=2 -G NUM_ENGINES=1 pjt_pkg.sv pjt_bdt_pkg.sv pjt_reset_sync.sv pjt_ram.sv pjt_link_timer.sv pjt_bdt_input_rx.sv pjt_bdt_input_read.sv pjt_bdt_input.sv pjt_bdt_merge_network.sv pjt_bdt_merge_sums.sv pjt_bdt_merge.sv pjt_bdt_mass_table.sv pjt_bdt_feature_mass.sv pjt_bdt_feature.sv pjt_bdt_engine.sv pjt_bdt_score.sv pjt_bdt_regs_counters.sv pjt_bdt_regs_shadow.sv pjt_bdt_regs.sv pjt_bdt_out.sv pjt_bdt_top.sv pjt_bdt_top_formal.sv
+read_slang -D FORMAL --top pjt_bdt_top_formal -G NUM_INPUTS=2 -G NUM_ENGINES=1 pjt_pkg.sv pjt_bdt_pkg.sv pjt_reset_sync.sv pjt_ram.sv pjt_link_timer.sv pjt_input_timer.sv pjt_apb_port.sv pjt_counter.sv pjt_error_log.sv pjt_bdt_input_rx.sv pjt_bdt_input_read.sv pjt_bdt_input.sv pjt_bdt_merge_network.sv pjt_bdt_merge_sums.sv pjt_bdt_merge.sv pjt_bdt_mass_table.sv pjt_bdt_feature_mass.sv pjt_bdt_feature.sv pjt_bdt_engine.sv pjt_bdt_score.sv pjt_bdt_regs_counters.sv pjt_bdt_regs_shadow.sv pjt_bdt_regs.sv pjt_bdt_out.sv pjt_bdt_top.sv pjt_bdt_top_formal.sv
 prep -top pjt_bdt_top_formal
 
 [files]
@@ -22,6 +22,10 @@ prep -top pjt_bdt_top_formal
 ../rtl/pjt_reset_sync.sv
 ../rtl/pjt_ram.sv
 ../rtl/pjt_link_timer.sv
+../rtl/pjt_input_timer.sv
+../rtl/pjt_apb_port.sv
+../rtl/pjt_counter.sv
+../rtl/pjt_error_log.sv
 ../rtl/pjt_bdt_input_rx.sv
 ../rtl/pjt_bdt_input_read.sv
 ../rtl/pjt_bdt_input.sv

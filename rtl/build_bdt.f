@@ -4,6 +4,10 @@ rtl/pjt_bdt_pkg.sv
 rtl/pjt_reset_sync.sv
 rtl/pjt_ram.sv
 rtl/pjt_link_timer.sv
+rtl/pjt_input_timer.sv
+rtl/pjt_apb_port.sv
+rtl/pjt_counter.sv
+rtl/pjt_error_log.sv
 // input
 rtl/pjt_bdt_input_rx.sv
 rtl/pjt_bdt_input_read.sv

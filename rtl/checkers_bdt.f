@@ -9,5 +9,6 @@ rtl/checkers/pjt_bdt_feature_checker.sv
 rtl/checkers/pjt_bdt_engine_checker.sv
 rtl/checkers/pjt_bdt_score_checker.sv
 // regs out
+rtl/checkers/pjt_apb_port_checker.sv
 rtl/checkers/pjt_bdt_regs_checker.sv
 rtl/checkers/pjt_bdt_out_checker.sv

@@ -45,9 +45,7 @@ module pjt_bdt_regs
   // ---------------------------------------------------------------------------
   localparam int unsigned ERROR_COUNT_W = 16;
   localparam int unsigned EVENT_COUNT_W = 32;
-  localparam int unsigned BYTE_W = 8;
-  localparam int unsigned STROBE_W = DATA_W / BYTE_W;
-  localparam int unsigned WORD_LSB = $clog2(STROBE_W);
+  localparam int unsigned WORD_LSB = $clog2(DATA_W / 8);
   localparam int unsigned WORD_W = BDT_ADDR_W - WORD_LSB;
   localparam int unsigned BANKS = 2;
   localparam int unsigned TREES = ROWS * NUM_ENGINES;
@@ -59,13 +57,14 @@ module pjt_bdt_regs
   localparam int unsigned DECISION_BLOCK_W = WORD_W - DECISION_BLOCK_LOG2;
   localparam int unsigned ENGINE_ENTRIES = 2 ** ENGINE_W;
 
-  // Tree table: region, engine, row and word fields of the byte address
+  // Tree table: region, engine, row and word fields of the word address
   localparam int unsigned TREE_WORD_W = TREE_BYTES_LOG2 - WORD_LSB;
-  localparam int unsigned ENGINE_LSB = ENGINE_BYTES_LOG2;
-  localparam int unsigned REGION_LSB = ENGINE_BYTES_LOG2 + ENGINE_W;
-  localparam int unsigned REGION_W = BDT_ADDR_W - REGION_LSB;
+  localparam int unsigned ROW_LSB = TREE_BYTES_LOG2 - WORD_LSB;
+  localparam int unsigned ENGINE_LSB = ENGINE_BYTES_LOG2 - WORD_LSB;
+  localparam int unsigned REGION_LSB = ENGINE_LSB + ENGINE_W;
+  localparam int unsigned REGION_W = WORD_W - REGION_LSB;
   localparam logic [TREE_WORD_W-1:0] TREE_WORD_UNMAPPED = TREE_WORD_W'(NODES);
-  localparam logic [REGION_W-1:0] TREE_REGION = BDT_ADDR_TREE[BDT_ADDR_W-1:REGION_LSB];
+  localparam logic [REGION_W-1:0] TREE_REGION = BDT_ADDR_TREE[BDT_ADDR_W-1:WORD_LSB+REGION_LSB];
 
   localparam logic [WORD_W-1:0] WORD_ID = BDT_ADDR_ID[BDT_ADDR_W-1:WORD_LSB];
   localparam logic [WORD_W-1:0] WORD_VERSION = BDT_ADDR_VERSION[BDT_ADDR_W-1:WORD_LSB];
@@ -160,23 +159,6 @@ module pjt_bdt_regs
     logic tree;
   } decode_t;
 
-  typedef struct packed {
-    logic control;
-    logic align_delay;
-    logic tree_count;
-    logic input_mask;
-    logic ht_threshold;
-    logic mass_shift;
-    logic enable;
-    logic bias;
-    logic threshold;
-    logic eta_offset;
-    logic framing_sticky;
-    logic align_sticky;
-    logic upstream_sticky;
-    logic tree;
-  } write_decode_t;
-
   // Table entry of a tree word: level table and node, or leaf table and leaf
   typedef struct packed {
     logic [TABLE_SEL_W-1:0] table_sel;
@@ -184,9 +166,58 @@ module pjt_bdt_regs
   } tree_slot_t;
 
   // ---------------------------------------------------------------------------
+  // Access control
+  // ---------------------------------------------------------------------------
+  // A mapped tree table read, refused or not, is a late read with two more
+  // wait states, because the request is registered and the engine answers a
+  // cycle after it.
+  logic [WORD_W-1:0] bus_word;
+  logic [WORD_W-1:0] write_word;
+  logic              bus_error;
+  logic              bus_table_read;
+  logic [DATA_W-1:0] read_value;
+  logic [DATA_W-1:0] table_read_value;
+  logic              access_start;
+  logic              write_commit;
+  logic [DATA_W-1:0] write_keep;
+  logic [DATA_W-1:0] write_bits;
+
+  pjt_apb_port #(
+      .ADDR_W     (BDT_ADDR_W),
+      .LATE_CYCLES(2)
+  ) u_port (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .apb_psel            (apb_psel),
+      .apb_penable         (apb_penable),
+      .apb_pwrite          (apb_pwrite),
+      .apb_paddr           (apb_paddr),
+      .apb_pwdata          (apb_pwdata),
+      .apb_pstrb           (apb_pstrb),
+      .apb_pprot           (apb_pprot),
+      .apb_prdata          (apb_prdata),
+      .apb_pready          (apb_pready),
+      .apb_pslverr         (apb_pslverr),
+      .regs_port_error     (bus_error),
+      .regs_port_read_data (read_value),
+      .regs_port_hold      (1'b0),
+      .regs_port_cancel    (1'b0),
+      .regs_port_late      (bus_table_read),
+      .regs_port_late_data (table_read_value),
+      .port_regs_start     (access_start),
+      .port_regs_word      (bus_word),
+      .port_regs_write     (write_commit),
+      .port_regs_write_word(write_word),
+      .port_regs_keep      (write_keep),
+      .port_regs_bits      (write_bits)
+  );
+
+  // ---------------------------------------------------------------------------
   // Address decode
   // ---------------------------------------------------------------------------
-  logic       [             WORD_W-1:0] bus_word;
+  // The pins are decoded in the first access cycle for the read value and
+  // the error. The word registered by the port is decoded again for the
+  // write, so no write enable depends on the address pins.
   logic       [   INPUT_BLOCK_LOG2-1:0] bus_input;
   logic       [DECISION_BLOCK_LOG2-1:0] bus_decision;
   logic       [           ENGINE_W-1:0] bus_engine;
@@ -194,56 +225,18 @@ module pjt_bdt_regs
   logic       [        TREE_WORD_W-1:0] bus_tree_word;
   tree_slot_t                           bus_slot;
   decode_t                              bus_decode;
-  logic                                 bus_input_mapped;
+  decode_t                              write_decode;
   logic                                 bus_read_only;
   logic                                 bus_refused;
-  logic                                 bus_error;
-  logic                                 bus_table_read;
 
-  assign bus_word         = apb_paddr[BDT_ADDR_W-1:WORD_LSB];
-  assign bus_input        = bus_word[INPUT_BLOCK_LOG2-1:0];
-  assign bus_decision     = bus_word[DECISION_BLOCK_LOG2-1:0];
-  assign bus_engine       = apb_paddr[ENGINE_LSB+:ENGINE_W];
-  assign bus_row          = apb_paddr[TREE_BYTES_LOG2+:ROW_W];
-  assign bus_tree_word    = apb_paddr[WORD_LSB+:TREE_WORD_W];
-  assign bus_slot         = tree_slot(bus_tree_word);
-
-  assign bus_input_mapped = 32'(bus_input) < NUM_INPUTS;
-
-  always_comb begin
-    bus_decode = '0;
-    bus_decode.id = bus_word == WORD_ID;
-    bus_decode.version = bus_word == WORD_VERSION;
-    bus_decode.size = bus_word == WORD_SIZE;
-    bus_decode.control = bus_word == WORD_CONTROL;
-    bus_decode.align_delay = bus_word == WORD_ALIGN_DELAY;
-    bus_decode.status = bus_word == WORD_STATUS;
-    bus_decode.tree_count = bus_word == WORD_TREE_COUNT;
-    bus_decode.input_mask = bus_word == WORD_INPUT_MASK;
-    bus_decode.ht_threshold = bus_word == WORD_HT_THRESHOLD;
-    bus_decode.mass_shift = bus_word == WORD_MASS_SHIFT;
-    bus_decode.enable = bus_word == WORD_ENABLE;
-    bus_decode.bias = bus_word == WORD_BIAS;
-    bus_decode.framing_sticky = bus_word == WORD_FRAMING_STICKY;
-    bus_decode.align_sticky = bus_word == WORD_ALIGN_STICKY;
-    bus_decode.upstream_sticky = bus_word == WORD_UPSTREAM_STICKY;
-    bus_decode.crossing_count = bus_word == WORD_CROSSING_COUNT;
-    bus_decode.empty_count = bus_word == WORD_EMPTY_COUNT;
-    bus_decode.orbit_error_count = bus_word == WORD_ORBIT_ERROR_COUNT;
-    bus_decode.threshold = bus_word[WORD_W-1:DECISION_BLOCK_LOG2] == BLOCK_THRESHOLD;
-    bus_decode.decision_count = bus_word[WORD_W-1:DECISION_BLOCK_LOG2] == BLOCK_DECISION_COUNT;
-    bus_decode.eta_offset =
-        (bus_word[WORD_W-1:INPUT_BLOCK_LOG2] == BLOCK_ETA_OFFSET) && bus_input_mapped;
-    bus_decode.framing_count =
-        (bus_word[WORD_W-1:INPUT_BLOCK_LOG2] == BLOCK_FRAMING_COUNT) && bus_input_mapped;
-    bus_decode.align_count =
-        (bus_word[WORD_W-1:INPUT_BLOCK_LOG2] == BLOCK_ALIGN_COUNT) && bus_input_mapped;
-    bus_decode.upstream_count =
-        (bus_word[WORD_W-1:INPUT_BLOCK_LOG2] == BLOCK_UPSTREAM_COUNT) && bus_input_mapped;
-    bus_decode.tree = (apb_paddr[BDT_ADDR_W-1:REGION_LSB] == TREE_REGION) &&
-        (32'(bus_engine) < NUM_ENGINES) && (32'(bus_row) < ROWS) &&
-        (bus_tree_word != TREE_WORD_UNMAPPED);
-  end
+  assign bus_input = bus_word[INPUT_BLOCK_LOG2-1:0];
+  assign bus_decision = bus_word[DECISION_BLOCK_LOG2-1:0];
+  assign bus_engine = bus_word[ENGINE_LSB+:ENGINE_W];
+  assign bus_row = bus_word[ROW_LSB+:ROW_W];
+  assign bus_tree_word = bus_word[TREE_WORD_W-1:0];
+  assign bus_slot = tree_slot(bus_tree_word);
+  assign bus_decode = decode(bus_word);
+  assign write_decode = write_commit ? decode(write_word) : '0;
 
   assign bus_read_only = bus_decode.id | bus_decode.version | bus_decode.size |
       bus_decode.status | bus_decode.crossing_count | bus_decode.empty_count |
@@ -252,22 +245,6 @@ module pjt_bdt_regs
 
   assign bus_error = ~(|bus_decode) | (apb_pwrite & bus_read_only) | bus_refused;
   assign bus_table_read = bus_decode.tree & ~apb_pwrite;
-
-  // ---------------------------------------------------------------------------
-  // Byte lanes
-  // ---------------------------------------------------------------------------
-  logic [DATA_W-1:0] write_mask;
-  logic [DATA_W-1:0] write_keep;
-  logic [DATA_W-1:0] write_bits;
-
-  always_comb begin
-    for (int lane = 0; lane < STROBE_W; lane++) begin
-      write_mask[lane*BYTE_W+:BYTE_W] = {BYTE_W{apb_pstrb[lane]}};
-    end
-  end
-
-  assign write_keep = ~write_mask;
-  assign write_bits = apb_pwdata & write_mask;
 
   // ---------------------------------------------------------------------------
   // Table rule and refused accesses
@@ -298,90 +275,6 @@ module pjt_bdt_regs
   assign bus_refused = (bus_decode.tree & ~table_idle) | tree_count_refused | eta_offset_refused;
 
   // ---------------------------------------------------------------------------
-  // Access control
-  // ---------------------------------------------------------------------------
-  // An access is taken in its first cycle and completes in the next. A mapped
-  // tree table read, refused or not, holds off PREADY for two more cycles: the
-  // request is registered, then the engine answers a cycle after it.
-  logic                                 apb_access;
-  logic                                 access_start;
-  logic                                 access_ready_q;
-  logic                                 access_error_q;
-  logic                                 access_write_q;
-  write_decode_t                        access_decode_q;
-  logic          [INPUT_BLOCK_LOG2-1:0] access_index_q;
-  logic                                 table_issue_q;
-  logic                                 table_data_q;
-  logic                                 table_refused_q;
-  logic          [          DATA_W-1:0] read_value;
-  logic          [          DATA_W-1:0] table_read_value;
-  logic          [          DATA_W-1:0] read_data_q;
-  logic                                 write_commit;
-
-  assign apb_access   = apb_psel & apb_penable;
-  assign access_start = apb_access & ~apb_pready & ~table_issue_q & ~table_data_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      access_ready_q <= 1'b0;
-      access_error_q <= 1'b0;
-      table_issue_q  <= 1'b0;
-      table_data_q   <= 1'b0;
-    end else begin
-      access_ready_q <= (access_start & ~bus_table_read) | table_data_q;
-      access_error_q <= (access_start & ~bus_table_read & bus_error) |
-          (table_data_q & table_refused_q);
-      table_issue_q <= access_start & bus_table_read;
-      table_data_q <= table_issue_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      access_write_q  <= 1'b0;
-      access_decode_q <= '0;
-      access_index_q  <= '0;
-      table_refused_q <= 1'b0;
-    end else if (access_start) begin
-      access_write_q                  <= apb_pwrite & ~bus_error;
-      access_decode_q.control         <= bus_decode.control;
-      access_decode_q.align_delay     <= bus_decode.align_delay;
-      access_decode_q.tree_count      <= bus_decode.tree_count;
-      access_decode_q.input_mask      <= bus_decode.input_mask;
-      access_decode_q.ht_threshold    <= bus_decode.ht_threshold;
-      access_decode_q.mass_shift      <= bus_decode.mass_shift;
-      access_decode_q.enable          <= bus_decode.enable;
-      access_decode_q.bias            <= bus_decode.bias;
-      access_decode_q.threshold       <= bus_decode.threshold;
-      access_decode_q.eta_offset      <= bus_decode.eta_offset;
-      access_decode_q.framing_sticky  <= bus_decode.framing_sticky;
-      access_decode_q.align_sticky    <= bus_decode.align_sticky;
-      access_decode_q.upstream_sticky <= bus_decode.upstream_sticky;
-      access_decode_q.tree            <= bus_decode.tree;
-      access_index_q                  <= bus_input;
-      table_refused_q                 <= bus_error;
-    end
-  end
-
-  // The read value is registered in the first access cycle, so the mux has a
-  // whole cycle from the address pins. Table data lands two cycles later.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_data_q <= '0;
-    end else if (access_start & ~apb_pwrite) begin
-      read_data_q <= read_value;
-    end else if (table_data_q) begin
-      read_data_q <= table_read_value;
-    end
-  end
-
-  assign apb_pready   = access_ready_q;
-  assign apb_pslverr  = access_error_q;
-  assign apb_prdata   = read_data_q;
-
-  assign write_commit = apb_pready & access_write_q;
-
-  // ---------------------------------------------------------------------------
   // Tree table port
   // ---------------------------------------------------------------------------
   table_req_t                                  table_req_q;
@@ -391,11 +284,12 @@ module pjt_bdt_regs
   logic       [        NODE_W-1:0]             table_read_data;
 
   assign table_read_start  = access_start & bus_table_read & table_idle;
-  assign table_write_start = write_commit & access_decode_q.tree;
+  assign table_write_start = write_decode.tree;
 
   // The request leaves from flops only. A read goes out in the cycle after
   // its first access cycle and a write in the cycle after it completes, and
   // the address is held until the next access starts, so the two never meet.
+  // The table ignores the byte strobes and is always written whole.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_req_q <= '0;
@@ -417,50 +311,47 @@ module pjt_bdt_regs
   assign regs_engine_table_req = table_req_q;
 
   // Padded to a power of two so that the registered engine never leaves the
-  // array. Only mapped engines are ever read.
+  // array. Only mapped engines are ever read. The port returns zero for a
+  // refused read.
   assign table_rdata = (ENGINE_ENTRIES * NODE_W)'(engine_regs_table_rdata);
   assign table_read_data = field_mask(table_req_q.table_sel) & table_rdata[table_req_q.engine];
-  assign table_read_value = table_refused_q ? '0 : DATA_W'(table_read_data);
+  assign table_read_value = DATA_W'(table_read_data);
 
   // ---------------------------------------------------------------------------
   // Control, alignment delay and tree count
   // ---------------------------------------------------------------------------
-  control_reg_t                     control_write;
-  logic                             control_lane;
+  control_reg_t                     control_bits;
+  control_reg_t                     control_keep;
   logic                             resync_q;
   logic                             counter_clear_q;
   logic                             apply_hold_q;
   logic         [ALIGN_DELAY_W-1:0] align_delay_q;
-  logic                             align_delay_write;
-  logic                             tree_count_write;
 
-  assign control_write     = control_reg_t'(apb_pwdata);
-  assign control_lane      = write_commit & access_decode_q.control & apb_pstrb[0];
-  assign align_delay_write = write_commit & access_decode_q.align_delay;
-  assign tree_count_write  = write_commit & access_decode_q.tree_count;
+  assign control_bits = control_reg_t'(write_bits);
+  assign control_keep = control_reg_t'(write_keep);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       resync_q        <= 1'b0;
       counter_clear_q <= 1'b0;
     end else begin
-      resync_q        <= control_lane & control_write.resync;
-      counter_clear_q <= control_lane & control_write.counter_clear;
+      resync_q        <= write_decode.control & control_bits.resync;
+      counter_clear_q <= write_decode.control & control_bits.counter_clear;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apply_hold_q <= 1'b0;
-    end else if (control_lane) begin
-      apply_hold_q <= control_write.apply_hold;
+    end else if (write_decode.control) begin
+      apply_hold_q <= (apply_hold_q & control_keep.apply_hold) | control_bits.apply_hold;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       align_delay_q <= '0;
-    end else if (align_delay_write) begin
+    end else if (write_decode.align_delay) begin
       align_delay_q <= (align_delay_q & write_keep[ALIGN_DELAY_W-1:0]) |
           write_bits[ALIGN_DELAY_W-1:0];
     end
@@ -469,7 +360,7 @@ module pjt_bdt_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tree_count_q <= '0;
-    end else if (tree_count_write) begin
+    end else if (write_decode.tree_count) begin
       tree_count_q <= tree_count_next;
     end
   end
@@ -487,14 +378,14 @@ module pjt_bdt_regs
   ) u_shadow (
       .clk                           (clk),
       .rst_n                         (rst_n),
-      .regs_shadow_input_mask_write  (write_commit & access_decode_q.input_mask),
-      .regs_shadow_ht_threshold_write(write_commit & access_decode_q.ht_threshold),
-      .regs_shadow_mass_shift_write  (write_commit & access_decode_q.mass_shift),
-      .regs_shadow_enable_write      (write_commit & access_decode_q.enable),
-      .regs_shadow_bias_write        (write_commit & access_decode_q.bias),
-      .regs_shadow_threshold_write   (write_commit & access_decode_q.threshold),
-      .regs_shadow_eta_offset_write  (write_commit & access_decode_q.eta_offset),
-      .regs_shadow_index             (access_index_q),
+      .regs_shadow_input_mask_write  (write_decode.input_mask),
+      .regs_shadow_ht_threshold_write(write_decode.ht_threshold),
+      .regs_shadow_mass_shift_write  (write_decode.mass_shift),
+      .regs_shadow_enable_write      (write_decode.enable),
+      .regs_shadow_bias_write        (write_decode.bias),
+      .regs_shadow_threshold_write   (write_decode.threshold),
+      .regs_shadow_eta_offset_write  (write_decode.eta_offset),
+      .regs_shadow_index             (write_word[INPUT_BLOCK_LOG2-1:0]),
       .regs_shadow_keep              (write_keep),
       .regs_shadow_bits              (write_bits),
       .input_regs_apply              (input_regs_apply),
@@ -524,11 +415,11 @@ module pjt_bdt_regs
   logic [    DECISIONS-1:0][EVENT_COUNT_W-1:0] decision_count;
 
   assign sticky_write_ones = write_bits[NUM_INPUTS-1:0];
-  assign framing_sticky_clear  = {NUM_INPUTS{write_commit & access_decode_q.framing_sticky}} &
+  assign framing_sticky_clear  = {NUM_INPUTS{write_decode.framing_sticky}} &
       sticky_write_ones;
-  assign align_sticky_clear    = {NUM_INPUTS{write_commit & access_decode_q.align_sticky}} &
+  assign align_sticky_clear    = {NUM_INPUTS{write_decode.align_sticky}} &
       sticky_write_ones;
-  assign upstream_sticky_clear = {NUM_INPUTS{write_commit & access_decode_q.upstream_sticky}} &
+  assign upstream_sticky_clear = {NUM_INPUTS{write_decode.upstream_sticky}} &
       sticky_write_ones;
 
   pjt_bdt_regs_counters #(
@@ -662,12 +553,54 @@ module pjt_bdt_regs
     return (table_sel == TABLE_LEAF) ? NODE_W'({LEAF_W{1'b1}}) : '1;
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // Unused inputs
-  // ---------------------------------------------------------------------------
-  logic unused_bus_bits;
+  // Per-input words and tree table words exist for present inputs and
+  // engines only.
+  function automatic decode_t decode(input logic [WORD_W-1:0] word);
+    decode_t hit;
+    logic    input_mapped;
+    input_mapped = 32'(word[INPUT_BLOCK_LOG2-1:0]) < NUM_INPUTS;
+    hit = '0;
+    hit.id = word == WORD_ID;
+    hit.version = word == WORD_VERSION;
+    hit.size = word == WORD_SIZE;
+    hit.control = word == WORD_CONTROL;
+    hit.align_delay = word == WORD_ALIGN_DELAY;
+    hit.status = word == WORD_STATUS;
+    hit.tree_count = word == WORD_TREE_COUNT;
+    hit.input_mask = word == WORD_INPUT_MASK;
+    hit.ht_threshold = word == WORD_HT_THRESHOLD;
+    hit.mass_shift = word == WORD_MASS_SHIFT;
+    hit.enable = word == WORD_ENABLE;
+    hit.bias = word == WORD_BIAS;
+    hit.framing_sticky = word == WORD_FRAMING_STICKY;
+    hit.align_sticky = word == WORD_ALIGN_STICKY;
+    hit.upstream_sticky = word == WORD_UPSTREAM_STICKY;
+    hit.crossing_count = word == WORD_CROSSING_COUNT;
+    hit.empty_count = word == WORD_EMPTY_COUNT;
+    hit.orbit_error_count = word == WORD_ORBIT_ERROR_COUNT;
+    hit.threshold = word[WORD_W-1:DECISION_BLOCK_LOG2] == BLOCK_THRESHOLD;
+    hit.decision_count = word[WORD_W-1:DECISION_BLOCK_LOG2] == BLOCK_DECISION_COUNT;
+    hit.eta_offset = (word[WORD_W-1:INPUT_BLOCK_LOG2] == BLOCK_ETA_OFFSET) && input_mapped;
+    hit.framing_count = (word[WORD_W-1:INPUT_BLOCK_LOG2] == BLOCK_FRAMING_COUNT) && input_mapped;
+    hit.align_count = (word[WORD_W-1:INPUT_BLOCK_LOG2] == BLOCK_ALIGN_COUNT) && input_mapped;
+    hit.upstream_count = (word[WORD_W-1:INPUT_BLOCK_LOG2] == BLOCK_UPSTREAM_COUNT) && input_mapped;
+    hit.tree = (word[WORD_W-1:REGION_LSB] == TREE_REGION) &&
+        (32'(word[ENGINE_LSB+:ENGINE_W]) < NUM_ENGINES) && (32'(word[ROW_LSB+:ROW_W]) < ROWS) &&
+        (word[TREE_WORD_W-1:0] != TREE_WORD_UNMAPPED);
+    return hit;
+  endfunction
 
-  assign unused_bus_bits = ^{apb_paddr[WORD_LSB-1:0], apb_pprot, control_write.reserved,
-      write_keep[DATA_W-1:BDT_SCORE_W]};
+  // ---------------------------------------------------------------------------
+  // Unused bits
+  // ---------------------------------------------------------------------------
+  logic unused_bits;
+
+  // Read-only registers never reach a write, so their write decode is dropped.
+  assign unused_bits = ^{control_bits.reserved, control_keep.reserved, control_keep.resync,
+      control_keep.counter_clear, write_keep[DATA_W-1:BDT_SCORE_W], write_decode.id,
+      write_decode.version, write_decode.size, write_decode.status, write_decode.crossing_count,
+      write_decode.empty_count, write_decode.orbit_error_count, write_decode.decision_count,
+      write_decode.framing_count, write_decode.align_count, write_decode.upstream_count,
+      write_word[WORD_W-1:INPUT_BLOCK_LOG2]};
 
 endmodule

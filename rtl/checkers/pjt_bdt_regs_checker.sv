@@ -1,5 +1,5 @@
 // =============================================================================
-// pjt_bdt_regs_checker.sv : classifier APB4, table rule and counter assertions
+// pjt_bdt_regs_checker.sv : classifier wait state, table rule and counter assertions
 // =============================================================================
 // Waiver: disable iff samples the asynchronous reset of the design, which
 // lint reports as a net used both synchronously and asynchronously.
@@ -20,7 +20,6 @@ module pjt_bdt_regs_checker
     input logic                                              apb_pwrite,
     input logic       [   BDT_ADDR_W-1:0]                    apb_paddr,
     input logic       [       DATA_W-1:0]                    apb_pwdata,
-    input logic       [     DATA_W/8-1:0]                    apb_pstrb,
     input logic       [       DATA_W-1:0]                    apb_prdata,
     input logic                                              apb_pready,
     input logic                                              apb_pslverr,
@@ -127,9 +126,7 @@ module pjt_bdt_regs_checker
   // Previous-cycle views
   // ---------------------------------------------------------------------------
   logic      [    BDT_ADDR_W-1:0]                    paddr_q;
-  logic                                              pwrite_q;
   logic      [        DATA_W-1:0]                    pwdata_q;
-  logic      [      DATA_W/8-1:0]                    pstrb_q;
   bdt_bank_t [               1:0]                    bank_q;
   bdt_bank_t                                         shadow_q;
   logic      [  TREE_COUNT_W-1:0]                    tree_count_q;
@@ -164,9 +161,7 @@ module pjt_bdt_regs_checker
 
   always_ff @(posedge clk) begin
     paddr_q        <= apb_paddr;
-    pwrite_q       <= apb_pwrite;
     pwdata_q       <= apb_pwdata;
-    pstrb_q        <= apb_pstrb;
     bank_q         <= regs_bank;
     shadow_q       <= shadow;
     tree_count_q   <= regs_engine_tree_count;
@@ -178,12 +173,8 @@ module pjt_bdt_regs_checker
     sticky_set_q   <= sticky_set;
   end
 
-  logic       request_stable;
   logic [1:0] bank_loaded;
   logic [1:0] bank_stable;
-
-  assign request_stable = (apb_paddr == paddr_q) && (apb_pwrite == pwrite_q) &&
-      (apb_pwdata == pwdata_q) && (apb_pstrb == pstrb_q);
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank_view
     assign bank_loaded[bank] = input_regs_apply && (input_regs_apply_epoch == bank[0]);
@@ -194,34 +185,8 @@ module pjt_bdt_regs_checker
   // of the design is released at a clock edge, where disable iff sees it high.
 
   // ---------------------------------------------------------------------------
-  // Requester rules relied on
+  // Wait states and responses
   // ---------------------------------------------------------------------------
-  a_setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && apb_setup |=> apb_access);
-
-  a_request_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && (apb_setup || apb_waiting) |=> request_stable);
-
-  a_access_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && apb_waiting |=> apb_access);
-
-  a_enable_drops :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && apb_access && apb_pready |=> !apb_penable);
-
-  // ---------------------------------------------------------------------------
-  // Completer rules
-  // ---------------------------------------------------------------------------
-  a_ready_in_access :
-  assert property (@(posedge clk) apb_pready |-> apb_access);
-
-  a_error_with_ready :
-  assert property (@(posedge clk) apb_pslverr |-> apb_pready);
-
-  a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !apb_pready && !apb_pslverr);
-
   a_one_response :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && apb_pready |=> !apb_pready);
 
@@ -408,7 +373,6 @@ bind pjt_bdt_regs pjt_bdt_regs_checker #(
     .apb_pwrite               (apb_pwrite),
     .apb_paddr                (apb_paddr),
     .apb_pwdata               (apb_pwdata),
-    .apb_pstrb                (apb_pstrb),
     .apb_prdata               (apb_prdata),
     .apb_pready               (apb_pready),
     .apb_pslverr              (apb_pslverr),
