@@ -455,7 +455,7 @@ writes. Unused bits of every register read as zero.
 Offset          Name                   Access  Reset       Fields
 ==============  =====================  ======  ==========  =====================================================
 0x0000          ID                     RO      0x504A4254  Block identifier
-0x0004          VERSION                RO      0x00010000  Major [31:16], minor [15:0]
+0x0004          VERSION                RO      0x00010001  Major [31:16], minor [15:0]
 0x0008          SIZE                   RO      see fields  INPUTS [3:0] = P, ENGINES [11:8] = E,
                                                            TREES [23:16] = 14 x E
 0x0010          CONTROL                W1P/RW  0           RESYNC [0] W1P, COUNTER_CLEAR [1] W1P, APPLY_HOLD [2] RW

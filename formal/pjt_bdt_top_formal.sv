@@ -66,8 +66,8 @@ module pjt_bdt_top_formal
   logic            timer_start;
   logic [BC_W-1:0] timer_start_bc;
 
-  assign timer_start    = u_top.u_input.u_timer.crossing_start;
-  assign timer_start_bc = u_top.u_input.u_timer.start_xing.bc;
+  assign timer_start    = u_top.u_input.u_timer.u_timer.crossing_start;
+  assign timer_start_bc = u_top.u_input.u_timer.u_timer.start_xing.bc;
 
   decision_beat_t beat;
 

@@ -43,60 +43,32 @@ module pjt_bdt_input
   end
 
   // ---------------------------------------------------------------------------
-  // Crossing timer
+  // Crossing timer and drain flush
   // ---------------------------------------------------------------------------
-  localparam int unsigned TIMER_ADDR_W = $clog2(SLOTS * CROSSING_CLOCKS);
-
+  logic                         timer_rx_flush;
   logic                         timer_read_tag_capture;
   logic      [SLOT_INDEX_W-1:0] timer_read_slot;
   ring_ctl_t                    timer_read_ctl_s1;
 
-  // The timer's buffer address serves the jet processor's ring RAM. Here the
-  // slot and ring index select flops directly.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                         timer_read_enable;
-  logic      [TIMER_ADDR_W-1:0] timer_read_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  pjt_link_timer #(
-      .NUM_RINGS    (CROSSING_CLOCKS),
-      .ALIGN_DELAY_W(ALIGN_DELAY_W),
-      .BUFFER_ADDR_W(TIMER_ADDR_W)
+  pjt_input_timer #(
+      .CROSSING_CLOCKS(CROSSING_CLOCKS),
+      .ALIGN_DELAY_W  (ALIGN_DELAY_W)
   ) u_timer (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .orbit_marker          (orbit_marker),
-      .regs_link_align_delay (regs_input_align_delay),
-      .regs_link_resync      (regs_input_resync),
-      .regs_link_apply_block (regs_input_apply_block),
-      .timer_rx_read_enable  (timer_read_enable),
-      .timer_rx_read_addr    (timer_read_addr),
+      .regs_input_align_delay(regs_input_align_delay),
+      .regs_input_resync     (regs_input_resync),
+      .regs_input_apply_block(regs_input_apply_block),
+      .timer_rx_flush        (timer_rx_flush),
       .timer_read_tag_capture(timer_read_tag_capture),
       .timer_read_slot       (timer_read_slot),
-      .timer_read_ctl_s3     (timer_read_ctl_s1),
-      .link_regs_status      (input_regs_status),
-      .link_regs_apply       (input_regs_apply),
-      .link_regs_apply_epoch (input_regs_apply_epoch),
-      .link_regs_orbit_error (input_regs_orbit_error)
+      .timer_read_ctl_s1     (timer_read_ctl_s1),
+      .input_regs_status     (input_regs_status),
+      .input_regs_apply      (input_regs_apply),
+      .input_regs_apply_epoch(input_regs_apply_epoch),
+      .input_regs_orbit_error(input_regs_orbit_error)
   );
-
-  // ---------------------------------------------------------------------------
-  // Drain flush
-  // ---------------------------------------------------------------------------
-  // Every tag and good flag is cleared in the cycle after the last drain
-  // cycle. A resync inside a drain restarts it, so only its end flushes.
-  logic draining_q;
-  logic timer_rx_flush;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      draining_q <= 1'b0;
-    end else begin
-      draining_q <= input_regs_status.draining;
-    end
-  end
-
-  assign timer_rx_flush = draining_q && !input_regs_status.draining;
 
   // ---------------------------------------------------------------------------
   // Receivers
