@@ -74,8 +74,8 @@ module pjt_pf_top_formal
   logic  timer_start;
   xing_t timer_start_xing;
 
-  assign timer_start      = u_top.u_input.u_timer.crossing_start;
-  assign timer_start_xing = u_top.u_input.u_timer.start_xing;
+  assign timer_start      = u_top.u_input.u_timer.u_timer.crossing_start;
+  assign timer_start_xing = u_top.u_input.u_timer.u_timer.start_xing;
 
   pf_header_beat_t header;
 

@@ -653,8 +653,8 @@ module pjt_pf_regs
 
   // Read-only registers never reach a write, so their write decode is dropped.
   assign unused_bits = ^{access_start, control_bits.reserved, control_keep.reserved,
-      control_keep.resync, control_keep.counter_clear, write_keep[DATA_W-1:HIST_SUM_W], write_decode.id,
-      write_decode.version, write_decode.size, write_decode.status, write_decode.crossing_count,
+      control_keep.resync, control_keep.counter_clear, write_keep[DATA_W-1:HIST_SUM_W],
+      write_decode.id, write_decode.version, write_decode.size, write_decode.status, write_decode.crossing_count,
       write_decode.empty_count, write_decode.orbit_error_count, write_decode.no_vertex_count,
       write_decode.overflow_count, write_decode.pileup_count, write_decode.calo_framing_count,
       write_decode.calo_align_count, write_decode.calo_upstream_count,

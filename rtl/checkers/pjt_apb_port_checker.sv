@@ -104,7 +104,7 @@ module pjt_apb_port_checker
   // read or a cancel takes PREADY back.
   a_one_wait_state :
   assert property (@(posedge clk) disable iff (!rst_n)
-      port_regs_start && !(LATE_CYCLES > 0 && regs_port_late) |=> access_ready_q);
+      rst_n && port_regs_start && !(LATE_CYCLES > 0 && regs_port_late) |=> access_ready_q);
 
   // A cancel is only given for an access without error.
   a_cancel_clean :
@@ -116,11 +116,11 @@ module pjt_apb_port_checker
 
     a_late_completes :
     assert property (@(posedge clk) disable iff (!rst_n)
-        port_regs_start && regs_port_late |-> ##(LATE_CYCLES + 1) access_ready_q);
+        rst_n && port_regs_start && regs_port_late |-> ##(LATE_CYCLES + 1) access_ready_q);
 
     a_late_no_start :
     assert property (@(posedge clk) disable iff (!rst_n)
-        port_regs_start && regs_port_late |=> !port_regs_start [* LATE_CYCLES]);
+        rst_n && port_regs_start && regs_port_late |=> !port_regs_start [* LATE_CYCLES]);
   end
 
 endmodule
