@@ -20,7 +20,7 @@ def test_reset_values_match_bank():
     model = RegisterModel(4, 4)
     assert model.bank(0) == Bank() and model.bank(1) == Bank()
     assert model.read(ADDR["ID"]) == (False, 0x504A5046)
-    assert model.read(ADDR["VERSION"]) == (False, 0x00010000)
+    assert model.read(ADDR["VERSION"]) == (False, 0x00010001)
     assert RegisterModel(3, 2).read(ADDR["SIZE"]) == (False, 0x203)
     assert model.read(ADDR["WEIGHT[63]"]) == (False, 256)
     assert model.read(ADDR["VERTEX_PT_CAP"]) == (False, 0x1FFF)
