@@ -26,7 +26,6 @@ BDT_RUN_PREFIX = "bdt_"
 # builds, such as the crossing timer and the cluster receiver, stay with the
 # design that brought them.
 PF_PREFIX = "pjt_pf_"
-PF_SHARED = {"pjt_apb_port": "regs", "pjt_counter": "regs"}
 PF_UNITS = ("input", "vertex", "link", "puppi", "sort", "out", "regs")
 PF_UNIT_ALIASES = {"recip": "link"}
 PF_RUN_PREFIX = "pf_"
@@ -91,8 +90,7 @@ def classifier_run(name):
 
 
 def correlator_file(source):
-    """A correlator file, the shared register modules that only it builds included."""
-    return Path(source).name.startswith(PF_PREFIX) or Path(source).stem in PF_SHARED
+    return Path(source).name.startswith(PF_PREFIX)
 
 
 def correlator_run(name):
@@ -352,8 +350,6 @@ def unit_of(source):
         head = name[len(BDT_PREFIX):].split("_")[0]
         head = BDT_UNIT_ALIASES.get(head, head)
         return head if head in BDT_UNITS else "common"
-    if name in PF_SHARED:
-        return PF_SHARED[name]
     if name.startswith(PF_PREFIX):
         head = name[len(PF_PREFIX):].split("_")[0]
         head = PF_UNIT_ALIASES.get(head, head)
@@ -543,10 +539,9 @@ def main() -> int:
             "every instance and build of its design.", ""]
     out += ["The jet processor, the trigger classifier and the correlator are counted and",
             f"gated apart. A classifier file is one whose name starts with `{BDT_PREFIX}`, a",
-            f"correlator file one whose name starts with `{PF_PREFIX}` or one of the shared",
-            "register modules that only the correlator builds (`pjt_apb_port`, `pjt_counter`),",
-            "and every other file is counted under the jet processor, even where another",
-            "design also builds it.",
+            f"correlator file one whose name starts with `{PF_PREFIX}`, and every other file,",
+            "the shared register, counter and timer modules included, is counted under the",
+            "jet processor, even where only another design builds it.",
             "The cover points of the classifier and the correlator are those of the checkers",
             "that their builds bind, counted over their own runs.", ""]
     out += ["## 1. Totals", ""]
