@@ -36,7 +36,7 @@ test_top_links          both     Link faults, framing recovery, reset in traffic
 test_top_timer          both     Orbit markers, alignment delay and resync
 test_top_config         both     Shadow registers, apply hold, register access
 test_top_review         both     Directed cases from the design review
-test_top_registers      both     Counter clear, address decode, reset values
+test_top_registers      both     Access timing, meetings, decode, reset values
 test_top_random         both     Long random runs with skewed links
 test_top_random_faults  both     Long random run with sparse link faults
 test_top_cover          both     Directed cases for the cover points
@@ -150,7 +150,8 @@ Resync in the cycle of a marker                test_link.drain_edges            
 -----------------
 
 The bus, weight write and counter cases are covered as in the following
-table. Weight writes exist in the tag build only.
+table. Weight writes exist in the tag build only. A row whose cover point is
+none is checked by its test alone.
 
 =============================================  ====================================================  =================================
 Feature                                        Test                                                  Cover point
@@ -168,6 +169,13 @@ Error counter saturated                        test_top_saturation.test_orbit_er
 COUNTER_CLEAR meeting a counter increment      test_top_cover_timing.test_counter_clear_at_header    cov_counter_clear_meets_increment
 Sticky flag cleared                            test_top_cover.test_sticky_clear                      cov_sticky_clear
 Sticky flag set in the cycle of its clear      test_top_cover.test_sticky_set_meets_clear            cov_sticky_set_meets_clear
+One wait state on every register kind          test_top_registers.test_wait_states_every_kind        none
+Byte strobes on every writable kind            test_top_registers.test_byte_strobes_every_kind       none
+Clears and reads meeting each record kind      test_top_registers.test_counter_meetings              none
+Access in reset and in the two cycles after    test_top_registers.test_access_around_reset           none
+Hold window close and accesses in the window   test_top_registers.test_hold_window_edges             none
+Shadow write completing in s(0) - 1 and s(0)   test_top_registers.test_shadow_write_apply_edges      none
+Off-phase marker in the cycle of a RESYNC      test_top_registers.test_resync_meets_marker           none
 =============================================  ====================================================  =================================
 
 3.6 Tagger and Output
@@ -393,6 +401,10 @@ Table read waiting in an apply cycle         test_bdt_cover.test_register_meetin
 Shadow write in and before the apply cycle   test_bdt_config.test_shadow_apply_edges             none
 COUNTER_CLEAR meeting a counter increment    test_bdt_cover.test_register_meetings               cov_counter_clear_meets_increment
 Sticky flag set in the cycle of its clear    test_bdt_cover.test_register_meetings               cov_sticky_set_meets_clear
+Wait states of every kind and table reads    test_bdt_registers.test_wait_states_every_kind      none
+Byte strobes on every writable kind          test_bdt_registers.test_byte_strobes_every_kind     none
+Clears and reads meeting each record kind    test_bdt_registers.test_counter_meetings            none
+Access in the first two cycles after reset   test_bdt_registers.test_access_after_reset_edges    none
 Access in reset and right after it           test_bdt_reset.test_access_during_reset             none
                                              test_bdt_reset.test_access_first_cycle_after_reset
 ===========================================  ==================================================  =================================
@@ -606,7 +618,8 @@ Two crossings pending at the output         test_pf_review.test_f2_full_rate    
 6.7 Registers
 -------------
 
-The bus and counter cases are covered as in the following table.
+The bus and counter cases are covered as in the following table. A row
+whose cover point is none is checked by its test alone.
 
 ===========================================  ===================================================  =================================
 Feature                                      Test                                                 Cover point
@@ -619,6 +632,10 @@ COUNTER_CLEAR meeting a counter increment    test_pf_registers.test_clears_meeti
 Sticky flag set in the cycle of its clear    test_pf_registers.test_clears_meeting_events         cov_sticky_set_meets_clear
 Shadow write completing in an apply cycle    test_pf_registers.test_shadow_apply_and_hold         cov_write_at_apply
 Orbit error at full-scale ORBIT_ERROR_COUNT  test_pf_saturation.test_orbit_error_count_saturates  cov_counter_saturated
+One wait state on every register kind        test_pf_registers.test_wait_states_every_kind        none
+W1C and CONTROL byte strobes                 test_pf_registers.test_strobes_sticky_and_control    none
+Clears and reads meeting each record kind    test_pf_registers.test_counter_meetings              none
+Access in the first two cycles after reset   test_pf_registers.test_access_after_reset_edges      none
 ===========================================  ===================================================  =================================
 
 6.8 Coverage Goals

@@ -4,13 +4,16 @@
 import cocotb
 
 from common import check_final, check_latency, expect_empty, expect_headers, expect_responses, scenario
-from pjt_pf_tb import CALO, run_scenario
+from pjt_pf_tb import CALO, TRACK, run_scenario
 from pjt_pf_tb.stimulus import (ALIGN_DELAY, ALIGN_STICKY, ALPHA_OFFSET, APPLY_HOLD, BLOCK_ID, BLOCK_VERSION, CALO_ALIGN_COUNT,
-                                CALO_FRAMING_COUNT, CALO_MASK, CONTROL, CROSSING_COUNT, DR2_LINK,
-                                DR2_MIN, DR2_PUPPI, ETA_OFFSET, FRAMING_STICKY, ID, NEUTRAL_MIN, PT_MIN,
-                                QUALITY_MIN, SHADOW_FIELDS, SIZE, STATUS, STATUS_EPOCH, STATUS_LOCKED,
-                                STATUS_MARKER_PENDING, TRACK_ALIGN_COUNT, TRACK_MASK, UPSTREAM_STICKY, VERSION,
-                                VERTEX_MIN, WEIGHT, WEIGHT_ONE, WEIGHTS, config_writes, read, register_offsets, write)
+                                CALO_FRAMING_COUNT, CALO_MASK, CALO_UPSTREAM_COUNT, CONTROL, COUNTER_CLEAR,
+                                CRC_STICKY, CROSSING, CROSSING_COUNT, DR2_LINK, DR2_MIN, DR2_PUPPI, EMPTY_COUNT,
+                                ETA_OFFSET, FRAMING_STICKY, ID, NEUTRAL_MIN, NO_VERTEX_COUNT, ORBIT_ERROR_COUNT,
+                                OVERFLOW_COUNT, PILEUP_COUNT, PT_MIN, QUALITY_MIN, RESYNC, SHADOW_FIELDS, SIZE,
+                                STATUS, STATUS_EPOCH, STATUS_LOCKED, STATUS_MARKER_PENDING, TRACK_ALIGN_COUNT,
+                                TRACK_CRC_COUNT, TRACK_FRAMING_COUNT, TRACK_MASK, TRACK_STICKY_SHIFT, UPSTREAM_STICKY,
+                                VERSION, VERTEX_MIN, WEIGHT, WEIGHT_ONE, WEIGHTS, config_writes, header_offset, read,
+                                register_offsets, write)
 
 UNMAPPED = (0x00C, 0x01C, 0x05C, 0x070, 0x090, 0x0B8, 0x130, 0x170, 0x3FC, 0x500, 0xFFC)
 
@@ -172,5 +175,308 @@ async def test_clears_meeting_events(dut):
     run.at(run.start(22), probe[1][0], probe[2][0])
     run.checks.append(expect_responses(probe))
     run.checks.append(expect_empty([10, 20, 30]))
+    run.checks.append(check_final)
+    await run_scenario(dut, run)
+
+
+# -----------------------------------------------------------------------------
+# Helpers of the access timing cases
+# -----------------------------------------------------------------------------
+SPACING = 3
+
+
+def place(run, cycle, ops):
+    """Each access held to its own setup cycle, three cycles apart."""
+    for index, op in enumerate(ops):
+        run.at(cycle + SPACING * index, op)
+    return cycle + SPACING * len(ops)
+
+
+def expect_waits(table):
+    """(op, PSLVERR, read data or None) of accesses that must have exactly one wait state."""
+
+    def check(board):
+        errors = []
+        for op, slverr, data in table:
+            access = op.access
+            if access is None or access.ready_cycle is None:
+                errors.append(f"{op}: did not complete")
+                continue
+            if access.setup_cycle != op.cycle:
+                errors.append(f"stimulus: {op} set up in cycle {access.setup_cycle}")
+            if access.ready_cycle != access.setup_cycle + 2:
+                errors.append(f"{op}: apb_pready high in cycle {access.ready_cycle}, expected "
+                              f"{access.setup_cycle + 2} (one wait state)")
+        return errors
+
+    return check
+
+
+def lanes(strb):
+    return sum(0xFF << (8 * lane) for lane in range(4) if (strb >> lane) & 1)
+
+
+# -----------------------------------------------------------------------------
+# Wait states of every register kind
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_wait_states_every_kind(dut):
+    """One wait state on reads and writes of every kind, refused and unmapped accesses included."""
+    run = scenario(dut, "wait_states_every_kind", seed=505, crossings=16, orbit=16)
+    run.finalize()
+    num_calo, num_track = run.num_calo, run.num_track
+    config = run.config
+    table = [(read(addr, label="read"), 0, None) for addr in
+             (ID, VERSION + 2, SIZE, CONTROL, ALIGN_DELAY, STATUS, CALO_MASK, TRACK_MASK, VERTEX_MIN, DR2_MIN,
+              ETA_OFFSET + 4 * (num_calo - 1), WEIGHT + 4 * (WEIGHTS - 1), FRAMING_STICKY, CRC_STICKY,
+              CROSSING_COUNT, PILEUP_COUNT, ORBIT_ERROR_COUNT, CALO_FRAMING_COUNT + 4 * (num_calo - 1),
+              TRACK_CRC_COUNT + 4 * (num_track - 1))]
+    table[0] = (table[0][0], 0, BLOCK_ID)
+    table += [(write(addr, value, label="write"), 0, None) for addr, value in
+              ((CONTROL, 0), (ALIGN_DELAY, run.delay), (CALO_MASK, config["calo_mask"]),
+               (VERTEX_MIN, config["vertex_min"]), (WEIGHT + 4 * (WEIGHTS - 1), config["weight"][WEIGHTS - 1]),
+               (ETA_OFFSET, config["eta_offset"][0]), (FRAMING_STICKY, 0), (ALIGN_STICKY, 0xFFFFFFFF))]
+    table += [(write(addr, value, label="refused value"), 1, None) for addr, value in
+              ((VERTEX_MIN, 0), (DR2_LINK, 256), (WEIGHT, 257), (ETA_OFFSET, 115))]
+    table += [(write(addr, 0xFFFFFFFF, label="read-only"), 1, None) for addr in
+              (ID, STATUS, CROSSING_COUNT, TRACK_ALIGN_COUNT)]
+    unmapped = [0x00C, 0x05C, 0xFFC] + [ETA_OFFSET + 4 * p for p in range(num_calo, 4)][:1]
+    table += [(read(addr, label="unmapped"), 1, 0) for addr in unmapped]
+    table += [(write(addr, 0xFFFFFFFF, label="unmapped"), 1, None) for addr in unmapped]
+    place(run, run.start(2), [op for op, _, _ in table])
+    run.checks.append(expect_waits(table))
+    run.checks.append(expect_responses(table))
+    run.checks.append(expect_empty([]))
+    run.checks.append(check_final)
+    await run_scenario(dut, run)
+
+
+# -----------------------------------------------------------------------------
+# Byte strobes of the sticky flags and CONTROL
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_strobes_sticky_and_control(dut):
+    """W1C lanes of calorimeter and track bits, and CONTROL pulses and APPLY_HOLD with and without lane 0."""
+    run = scenario(dut, "strobes_sticky_and_control", seed=506, crossings=28, orbit=32)
+    run.silence(CALO, 0, 3, 4)
+    run.silence(TRACK, 0, 4, 5)
+    run.crc_error(0, 5)
+    run.run_length(0, 6, 3)
+    run.drop_valid(0, 7, 5)
+    run.upstream_empty(0, 8)
+    run.finalize()
+    track = 1 << TRACK_STICKY_SHIFT
+
+    # Each sticky register from its value after the faults, cleared lane by lane
+    table = []
+    clears = []
+    sequences = {ALIGN_STICKY: (1 | track, [(0xFFFF, 0x2), (0xFFFFFF00, 0xF), (0xFFFF, 0x1)]),
+                 FRAMING_STICKY: (1 | track, [(0xFFFF, 0x1), (0xFFFF, 0x0), (0xFFFF, 0x2)]),
+                 CRC_STICKY: (track, [(0xFFFF, 0x1), (0xFFFFFFFF, 0xD), (0xFFFF, 0x2)]),
+                 UPSTREAM_STICKY: (1, [(0xFF, 0xE), (0xFF, 0x1)])}
+    for addr, (value, writes) in sequences.items():
+        table.append((read(addr, label="sticky before the clears"), 0, value))
+        for data, strb in writes:
+            value &= ~(data & lanes(strb))
+            op = write(addr, data, strb=strb, label=f"clear {data:#x} strobe {strb:#x}")
+            table.append((op, 0, None))
+            clears.append((op, (addr, data & lanes(strb) & 0xFFFF)))
+            table.append((read(addr, label=f"sticky after {data:#x} strobe {strb:#x}"), 0, value))
+
+    # Pulses and APPLY_HOLD need lane 0
+    counter = CALO_ALIGN_COUNT
+    control = [(write(CONTROL, COUNTER_CLEAR | RESYNC, strb=0xE, label="clear and resync without lane 0"),
+                counter, 1),
+               (write(CONTROL, COUNTER_CLEAR, strb=0x0, label="clear without lanes"), counter, 1),
+               (write(CONTROL, COUNTER_CLEAR, strb=0x1, label="clear in lane 0"), counter, 0),
+               (write(CONTROL, APPLY_HOLD, strb=0xE, label="hold without lane 0"), CONTROL, 0),
+               (write(CONTROL, APPLY_HOLD, strb=0x1, label="hold in lane 0"), CONTROL, APPLY_HOLD),
+               (write(CONTROL, 0, strb=0xE, label="release without lane 0"), CONTROL, APPLY_HOLD),
+               (write(CONTROL, 0, strb=0x1, label="release in lane 0"), CONTROL, 0)]
+    for op, addr, value in control:
+        table += [(op, 0, None), (read(addr, label=f"after {op.label}"), 0, value)]
+    end = place(run, run.start(12), [op for op, _, _ in table])
+    if end > run.marker_cycle(32) or end > run.start(run.crossings - 1):
+        raise RuntimeError("stimulus: the accesses run past the last crossing")
+    for op, (addr, mask) in clears:
+        if mask:
+            run.clears.append((op.cycle + 2, (addr, mask)))
+    run.clears.append((control[2][0].cycle + 3, "counters"))
+
+    run.checks.append(expect_responses(table))
+    run.checks.append(expect_empty([3, 4, 5, 6, 7, 8]))
+    run.checks.append(check_final)
+    await run_scenario(dut, run)
+
+
+# -----------------------------------------------------------------------------
+# Meetings of the counters and sticky flags not covered elsewhere
+# -----------------------------------------------------------------------------
+def count_between(times, low, high):
+    return sum(1 for time in times if low < time < high)
+
+
+@cocotb.test()
+async def test_counter_meetings(dut):
+    """Track framing, track alignment and upstream-empty records, track CRC and frame counts against clears."""
+    run = scenario(dut, "counter_meetings", seed=507, crossings=52, orbit=56)
+    last_calo, last_track = run.num_calo - 1, run.num_track - 1
+    track_bit = 1 << (TRACK_STICKY_SHIFT + last_track)
+    kinds = {
+        "track framing": (range(3, 13, 2), TRACK_FRAMING_COUNT + 4 * last_track, FRAMING_STICKY, track_bit),
+        "track alignment": (range(13, 23, 2), TRACK_ALIGN_COUNT + 4 * last_track, ALIGN_STICKY, track_bit),
+        "upstream-empty": (range(23, 33, 2), CALO_UPSTREAM_COUNT + 4 * last_calo, UPSTREAM_STICKY, 1 << last_calo),
+    }
+    for b in kinds["track framing"][0]:
+        run.drop_valid(last_track, b, 5)
+    for b in kinds["track alignment"][0]:
+        run.silence(TRACK, last_track, b, b + 1)
+    for b in kinds["upstream-empty"][0]:
+        run.upstream_empty(last_calo, b)
+    crc = (33, 35)
+    for b in crc:
+        run.crc_error(last_track, b)
+    empty = 40
+    run.silence(CALO, 0, empty, empty + 1)
+    run.finalize()
+    start = run.start
+    records = {}
+    for b in kinds["track framing"][0]:
+        records[b] = run.header_cycle(TRACK, last_track, b) + 5 + 2
+    for b in list(kinds["track alignment"][0]) + list(kinds["upstream-empty"][0]):
+        records[b] = start(b) + CROSSING
+    for b in crc:
+        records[b] = run.header_cycle(TRACK, last_track, b) + 13 + 2
+    headers = [start(b) + header_offset(run.num_calo) for b in range(run.crossings)]
+
+    probes = []
+    clear_acts = []
+    w1c = {}
+
+    def counter_clear(act):
+        clear_acts.append(act)
+        run.counter_clear(act - 3)
+
+    def sticky_clear(done, addr, bit):
+        w1c.setdefault(addr, []).append(done)
+        run.sticky_clear(done - 2, addr, bit)
+
+    def read_at(first, addr, label):
+        op = read(addr, label=label)
+        run.at(first - 1, op)
+        probes.append(op)
+
+    # Per kind: W1C in the set cycle and a cycle later, COUNTER_CLEAR in the record cycle, reads in both
+    for kind, (crossings, counter, sticky, bit) in kinds.items():
+        times = [records[b] for b in crossings]
+        sticky_clear(times[0], sticky, bit)
+        read_at(times[0] + 4, sticky, f"{kind} sticky after a clear in its set cycle")
+        sticky_clear(times[1] + 1, sticky, bit)
+        read_at(times[1] + 4, sticky, f"{kind} sticky after a clear a cycle later")
+        counter_clear(times[2])
+        read_at(times[2] + 3, counter, f"{kind} count after a clear in its record cycle")
+        read_at(times[3], counter, f"{kind} count read in its record cycle")
+        read_at(times[3] + 3, counter, f"{kind} count read after its record cycle")
+        sticky_clear(times[3] + 7, sticky, bit)
+        read_at(times[4], sticky, f"{kind} sticky read in its set cycle")
+        read_at(times[4] + 3, sticky, f"{kind} sticky read after its set cycle")
+
+    # Track CRC count against a clear, then read in its record cycle
+    crc_counter = TRACK_CRC_COUNT + 4 * last_track
+    counter_clear(records[crc[0]])
+    read_at(records[crc[0]] + 3, crc_counter, "track CRC count after a clear in its record cycle")
+    read_at(records[crc[1]], crc_counter, "track CRC count read in its record cycle")
+    read_at(records[crc[1]] + 3, crc_counter, "track CRC count read after its record cycle")
+
+    # Every frame counter against a clear in the header cycle of a full and of an EMPTY frame, and read in
+    # a header cycle
+    frame_counters = (CROSSING_COUNT, EMPTY_COUNT, NO_VERTEX_COUNT, OVERFLOW_COUNT, PILEUP_COUNT)
+    for b, counters in ((empty - 2, frame_counters), (empty, frame_counters[:2])):
+        counter_clear(headers[b])
+        for index, addr in enumerate(counters):
+            read_at(headers[b] + 2 + SPACING * index, addr, f"{addr:#05x} after a clear in the header cycle of {b}")
+    for index, addr in enumerate(frame_counters):
+        read_at(headers[empty + 2 + index], addr, f"{addr:#05x} read in a header cycle")
+        read_at(headers[empty + 2 + index] + SPACING, addr, f"{addr:#05x} read after a header cycle")
+    ordered = sorted((op.cycle, op.label) for _, ops in run.timed for op in ops)
+    close = [(earlier, later) for earlier, later in zip(ordered, ordered[1:]) if later[0] - earlier[0] < SPACING]
+    if close:
+        raise RuntimeError(f"stimulus: planned accesses overlap: {close}")
+
+    # Counter and sticky values from the record cycles
+    events = {counter: [records[b] for b in crossings] for _, (crossings, counter, _, _) in kinds.items()}
+    events[crc_counter] = [records[b] for b in crc]
+    events[CROSSING_COUNT] = headers
+    stickies = {sticky: (bit, events[counter]) for _, (_, counter, sticky, bit) in kinds.items()}
+
+    def spec_value(op):
+        first = op.cycle + 1
+        if op.addr in stickies:
+            bit, times = stickies[op.addr]
+            done = max([cycle for cycle in w1c.get(op.addr, []) if cycle < first], default=-1)
+            return bit if any(done <= time < first for time in times) else 0
+        if op.addr in events:
+            floor = max([act for act in clear_acts if act < first], default=-1)
+            return count_between(events[op.addr], floor, first)
+        return None
+
+    def check(board):
+        errors = []
+        for op in probes:
+            access = op.access
+            if access is None or access.ready_cycle is None or access.setup_cycle != op.cycle:
+                errors.append(f"stimulus: {op} not set up in its planned cycle or never completed")
+                continue
+            plan = run.expected_final(op.cycle + 1)[op.addr]
+            spec = spec_value(op)
+            if spec is not None and plan != spec:
+                errors.append(f"plan: {op.label} gives {plan:#x}, the record cycles give {spec:#x}")
+            if access.pslverr or access.prdata != plan:
+                errors.append(f"{op.label}: read {access.prdata:#x} PSLVERR {access.pslverr} in cycle "
+                              f"{access.ready_cycle}, expected {plan:#x}")
+        return errors
+
+    run.checks.append(check)
+    run.checks.append(check_final)
+    await run_scenario(dut, run)
+
+
+# -----------------------------------------------------------------------------
+# Accesses just after reset
+# -----------------------------------------------------------------------------
+RESET_LENGTH = 6
+
+
+@cocotb.test()
+async def test_access_after_reset_edges(dut):
+    """A write set up in the first cycle after reset takes effect, and a read in the second has one wait state."""
+    run = scenario(dut, "access_after_reset_edges", seed=508, crossings=76, orbit=32, delay=30)
+    run.finalize()
+    size = run.num_calo | (run.num_track << 8)
+    first_write = write(ALIGN_DELAY, run.delay, label="write in the first cycle after reset")
+    readback = read(ALIGN_DELAY, label="ALIGN_DELAY after the first write")
+    second_read = read(SIZE, label="read in the second cycle after reset")
+    for b, restart, ops, offset in ((4, 32, (first_write, readback), RESET_LENGTH),
+                                    (40, 64, (second_read,), RESET_LENGTH + 1)):
+        first = run.start(b) + 3
+        run.reset(first, RESET_LENGTH, restart)
+        run.at(first + offset, *ops)
+        run.at(first + RESET_LENGTH + 30, write(ALIGN_DELAY, run.delay, label="align delay"))
+        run.change_config(first + RESET_LENGTH + 34, run.config)
+
+    def edges(board):
+        errors = []
+        access = first_write.access
+        if access is None or access.ready_cycle is None or access.ready_cycle <= access.setup_cycle + 2:
+            errors.append(f"{first_write}: completed without the extra wait states of the synchronized reset")
+        access = second_read.access
+        if access is None or access.ready_cycle != access.setup_cycle + 2:
+            errors.append(f"{second_read}: expected one wait state, the block is out of reset from its first "
+                          f"access cycle")
+        return errors
+
+    run.checks.append(edges)
+    run.checks.append(expect_responses([(first_write, 0, None), (readback, 0, run.delay), (second_read, 0, size)]))
+    run.checks.append(expect_empty([]))
     run.checks.append(check_final)
     await run_scenario(dut, run)

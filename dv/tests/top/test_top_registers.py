@@ -1,11 +1,11 @@
 # =============================================================================
-# test_top_registers.py : counter clear, address decode and reset values
+# test_top_registers.py : register access, meetings, decode and reset values
 # =============================================================================
 import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, Timer
 
-from common import counters_at, quiet, tag_build, with_shower
+from common import completed, counters_at, expect_headers, quiet, tag_build, with_shower
 from pjt_model import cluster, network_score, patches
 from pjt_tb import Scenario, run_scenario
 from pjt_tb.scoreboard import header_fields, jet_fields
@@ -652,3 +652,506 @@ async def test_reset_values(dut):
 
     run.checks.append(check)
     await run_registers(dut, run)
+
+
+# -----------------------------------------------------------------------------
+# Wait states of every register kind
+# -----------------------------------------------------------------------------
+def exact_response(board, op, slverr):
+    """One wait state and the given PSLVERR."""
+    errors = one_wait_state(board, op)
+    seen = completion(board, op)
+    if seen is not None and seen[1] != slverr:
+        errors.append(f"{op.label}: PSLVERR {seen[1]}, expected {slverr}")
+    return errors
+
+
+@cocotb.test()
+async def test_wait_states_every_kind(dut):
+    tag = tag_build(dut)
+    run = Scenario(tag, 16, skew=10, orbit=None, name="wait_states_every_kind").finalize()
+
+    # Reads and writes of each kind, with the PSLVERR the map gives
+    unmapped = [0x00C, 0x03C, 0x148, 0x4DC, 0xFFC]
+    cases = [(ApbOp(False, offset), 0) for offset in
+             (ID, VERSION + 2, BUILD, CONTROL, ALIGN_DELAY, STATUS, LINK_MASK, SEED_THRESHOLD, VETO_FRACTION,
+              TAG_SHIFT, CRC_STICKY, INCOMPLETE_STICKY, CROSSING_COUNT, ORBIT_ERROR_COUNT, MAC_OP_COUNT,
+              CRC_COUNT + 4 * 17, ALIGN_COUNT, INCOMPLETE_COUNT + 4 * 9, TAG_BIAS + 4 * 8,
+              TAG_WEIGHT + 4 * (WEIGHT_WORDS - 1))]
+    cases += [(ApbOp(True, offset, value), 0) for offset, value in
+              ((CONTROL, 0), (ALIGN_DELAY, 0), (LINK_MASK, 0), (SEED_THRESHOLD + 1, 16), (VETO_FRACTION, 64),
+               (TAG_SHIFT, 0), (CRC_STICKY, ALL_LINKS), (ALIGN_STICKY, 0), (TAG_BIAS, 0), (TAG_WEIGHT + 4 * 7, 0))]
+    cases += [(ApbOp(True, offset, 0xFFFFFFFF), int(tag or offset != MAC_OP_COUNT)) for offset in
+              (ID, BUILD, STATUS, CROSSING_COUNT, MAC_OP_COUNT, ALIGN_COUNT + 4 * 5)]
+    cases += [(ApbOp(False, offset), 1) for offset in unmapped]
+    cases += [(ApbOp(True, offset, 0xFFFFFFFF), 1) for offset in unmapped]
+    for op, slverr in cases:
+        kind = "write" if op.write else "read"
+        op.label = f"{kind} {name_of(op.addr, tag)} at {op.addr:#05x}"
+    ops = [op for op, _ in cases]
+    run.timed += timed(ops, run.start(2))
+
+    def check(board):
+        errors = []
+        for op, slverr in cases:
+            errors += exact_response(board, op, slverr)
+        identity = completion(board, ops[0])
+        if identity is None or identity[0] != 0x504A5450:
+            errors.append(f"ID read {identity}, expected 0x504a5450")
+        return errors
+
+    run.checks.append(check)
+    await run_registers(dut, run)
+
+
+# -----------------------------------------------------------------------------
+# Byte strobes of every writable kind
+# -----------------------------------------------------------------------------
+def lanes(strobe):
+    return sum(0xFF << (8 * lane) for lane in range(4) if (strobe >> lane) & 1)
+
+
+def settle_counters(run, cycle):
+    """Resync, clear the counters with no crossing running, and lock again.
+
+    The model counts MAC_OP_COUNT at the header, so a clear in traffic leaves
+    the final read-back of that counter unmodelled until a clear while idle.
+    """
+    run.resync(cycle)
+    clear = ApbOp(True, CONTROL, COUNTER_CLEAR, cycle=cycle + DRAIN + 20, label="clear while idle")
+    run.timed.append(clear)
+    return run.lock(-(-(cycle + DRAIN + 30 - run.origin) // CROSSING))
+
+
+@cocotb.test()
+async def test_byte_strobes_every_kind(dut):
+    tag = tag_build(dut)
+    run = Scenario(tag, 6, skew=10, orbit=None, name="byte_strobes_every_kind").finalize()
+
+    # CRC errors on a link of each byte lane of the sticky flags
+    sticky_links = (3, 9, 17)
+    for link in sticky_links:
+        run.corrupt(link, 2)
+
+    # (offset, field bits, tag register, [(data, strobe)]), ending on the values the relock applies
+    fields = [
+        (ALIGN_DELAY, 0x3F, False, [(0x2A, 0xF), (0x15, 0x0), (0xFFFFFF15, 0xE), (0x15, 0x1), (0xFFFFFF00, 0x1)]),
+        (LINK_MASK, ALL_LINKS, False, [(ALL_LINKS, 0xF), (0, 0x2), (0, 0x4), (0xFFFFFFFF, 0x4), (0, 0x1),
+                                       (0, 0xF)]),
+        (SEED_THRESHOLD, 0x1FF, False, [(16, 0xF), (0x1FF, 0x2), (0, 0x1), (0xFFFFFE10, 0xD), (16, 0x3)]),
+        (VETO_FRACTION, 0xFF, False, [(64, 0xF), (0xFFFFFF00, 0xE), (0x12, 0x1), (0xFFFF0040, 0x1)]),
+        (TAG_SHIFT, 0x001F1F1F, True, [(0x00060807, 0xF), (0x001F1F1F, 0x2), (0x00010000, 0x4), (0, 0x1),
+                                       (0xFF000000, 0x8)]),
+        (TAG_BIAS + 4 * 8, 0xFFFF, True, [(0x1234, 0xF), (0xABCD, 0x2), (0xFFFF00EF, 0x1), (0xFFFFFFFF, 0xC)]),
+        (TAG_WEIGHT + 4 * (WEIGHT_WORDS - 1), 0xFFFFFFFF, True,
+         [(0x11223344, 0xF), (0xAABBCCDD, 0x5), (0x99887766, 0xA), (0, 0x0)]),
+    ]
+    ops = []
+    want = {}
+    for offset, bits, tag_only, writes in fields:
+        value = 0
+        for data, strobe in writes:
+            value = ((value & ~lanes(strobe)) | (data & lanes(strobe))) & bits
+            write = ApbOp(True, offset, data, strobe=strobe,
+                          label=f"{name_of(offset)} write {data:#x} strobe {strobe:#x}")
+            read = ApbOp(False, offset, label=f"{name_of(offset)} after {data:#x} strobe {strobe:#x}")
+            ops += [write, read]
+            want[read] = value if (tag or not tag_only) else 0
+
+    # CONTROL fields sit in lane 0, so a write without that lane does nothing
+    counter = CRC_COUNT + 4 * sticky_links[0]
+    control = [
+        (ApbOp(True, CONTROL, APPLY_HOLD, strobe=0xE, label="APPLY_HOLD without lane 0"), CONTROL, 0),
+        (ApbOp(True, CONTROL, APPLY_HOLD, strobe=0x1, label="APPLY_HOLD in lane 0"), CONTROL, APPLY_HOLD),
+        (ApbOp(True, CONTROL, 0, strobe=0xE, label="hold off without lane 0"), CONTROL, APPLY_HOLD),
+        (ApbOp(True, CONTROL, COUNTER_CLEAR | RESYNC, strobe=0xE, label="clear and resync without lane 0"),
+         counter, 1),
+        (ApbOp(True, CONTROL, COUNTER_CLEAR, strobe=0x0, label="clear without lanes"), counter, 1),
+        (ApbOp(True, CONTROL, COUNTER_CLEAR, strobe=0x1, label="clear in lane 0"), counter, 0),
+        (ApbOp(True, CONTROL, 0, strobe=0x1, label="hold off in lane 0"), CONTROL, 0),
+    ]
+    for write, offset, value in control:
+        read = ApbOp(False, offset, label=f"{name_of(offset)} after {write.label}")
+        ops += [write, read]
+        want[read] = value
+
+    # Write 1 to clear, lane by lane
+    every = sum(1 << link for link in sticky_links)
+    sticky = [(0x3FFFF, 0x2), (0x3FFFF, 0x0), (0xFFFFFFF7, 0x1), (0x3FFFF, 0x4), (0x3FFFF, 0x1)]
+    value = every
+    first = ApbOp(False, CRC_STICKY, label="CRC_STICKY before the clears")
+    ops.append(first)
+    want[first] = value
+    for data, strobe in sticky:
+        value &= ~(data & lanes(strobe))
+        write = ApbOp(True, CRC_STICKY, data, strobe=strobe, label=f"CRC_STICKY clear {data:#x} strobe {strobe:#x}")
+        read = ApbOp(False, CRC_STICKY, label=f"CRC_STICKY after {data:#x} strobe {strobe:#x}")
+        ops += [write, read]
+        want[read] = value
+
+    run.timed += timed(ops, run.start(5))
+    end = run.start(5) + SPACING * len(ops) + 4
+    settle_counters(run, end)
+
+    def check(board):
+        errors = []
+        for op in ops:
+            seen = completion(board, op)
+            if seen is None:
+                errors.append(f"{op.label}: never completed")
+            elif seen[1]:
+                errors.append(f"{op.label}: PSLVERR")
+            elif op in want and seen[0] != want[op]:
+                errors.append(f"{op.label}: read {seen[0]:#x}, expected {want[op]:#x}")
+        return errors
+
+    run.checks.append(check)
+    await run_registers(dut, run)
+
+
+# -----------------------------------------------------------------------------
+# Meetings of the counters and sticky flags not swept elsewhere
+# -----------------------------------------------------------------------------
+LOST_LINK = 4
+CRC_LINK = 9
+ALIGN_LINK = 13
+MEETING_OFFSETS = [6, 2, 18, 1, 11, 0, 7, 15, 3, 12, 9, 5, 16, 8, 4, 10, 14, 13]
+
+
+def count_between(times, low, high):
+    return sum(1 for time in times if low < time < high)
+
+
+@cocotb.test()
+async def test_counter_meetings(dut):
+    tag = tag_build(dut)
+    run = Scenario(tag, 6, skew=MEETING_OFFSETS, orbit=None, name="counter_meetings").finalize()
+    lost_last = 26
+    delay = HEADER_DELAY[tag]
+
+    def word13(link, n):
+        return run.origin + CROSSING * n - int(run.offsets[link]) + 13
+
+    # Incomplete frames, CRC errors and alignment errors, with their record cycles
+    lost = {n: word13(LOST_LINK, n) + 2 for n in (3, 5, 7, 9, 11, 24, lost_last)}
+    crc = {n: word13(CRC_LINK, n) + 2 for n in (18, 20)}
+    align = {n: run.start(n) + 15 for n in (22, 24)}
+    for n in lost:
+        run.lose(LOST_LINK, n, [5])
+    for n in crc:
+        run.corrupt(CRC_LINK, n)
+    for n in align:
+        run.wrong_bc(ALIGN_LINK, n, (run.bc(n) + 2050) % 4096)
+
+    # Off-phase markers, each an orbit error recorded two cycles later
+    markers = [run.marker_cycle(13) + 5, run.marker_cycle(15) + 5, run.marker_cycle(21) + 6,
+               run.marker_cycle(27) + 9]
+    run.extra_markers.update(markers)
+    orbit_records = [marker + 2 for marker in markers]
+    bit = 1 << LOST_LINK
+    cases = []
+
+    def plan(write_done, ops, checks):
+        """A write completing in the given cycle, then reads held to their cycles."""
+        write = ops[0]
+        write.cycle = write_done - 2
+        run.timed.append(write)
+        for read in ops[1:]:
+            run.timed.append(read)
+        cases.append((write, write_done, ops[1:], checks))
+
+    # Write 1 to clear against an incomplete frame: set wins in its cycle, the clear wins a cycle later
+    plan(lost[3], [ApbOp(True, INCOMPLETE_STICKY, bit, label="clear in the record cycle"),
+                   ApbOp(False, INCOMPLETE_STICKY, cycle=lost[3] + 4, label="sticky after the meeting")],
+         [bit])
+    plan(lost[5] + 1, [ApbOp(True, INCOMPLETE_STICKY, bit, label="clear a cycle after the record"),
+                       ApbOp(False, INCOMPLETE_STICKY, cycle=lost[5] + 4, label="sticky after the later clear")],
+         [0])
+
+    # A sticky read in its set cycle returns the flag as it was
+    sticky_reads = [ApbOp(False, INCOMPLETE_STICKY, cycle=lost[7] - 1, label="sticky read in the set cycle"),
+                    ApbOp(False, INCOMPLETE_STICKY, cycle=lost[7] + 2, label="sticky read after the set")]
+    run.timed += sticky_reads
+
+    # COUNTER_CLEAR acts a cycle after its write: in the record cycle it wins, a cycle earlier it does not
+    plan(lost[9] - 1, [ApbOp(True, CONTROL, COUNTER_CLEAR, label="clear meeting an incomplete frame"),
+                       ApbOp(False, INCOMPLETE_COUNT + 4 * LOST_LINK, cycle=lost[9] + 2,
+                             label="INCOMPLETE_COUNT after the meeting")], [0])
+    plan(lost[11] - 2, [ApbOp(True, CONTROL, COUNTER_CLEAR, label="clear before an incomplete frame"),
+                        ApbOp(False, INCOMPLETE_COUNT + 4 * LOST_LINK, cycle=lost[11] + 2,
+                              label="INCOMPLETE_COUNT after the earlier clear")], [1])
+    plan(orbit_records[0] - 1, [ApbOp(True, CONTROL, COUNTER_CLEAR, label="clear meeting an orbit error"),
+                                ApbOp(False, ORBIT_ERROR_COUNT, cycle=orbit_records[0] + 2,
+                                      label="ORBIT_ERROR_COUNT after the meeting")], [0])
+    plan(orbit_records[1] - 2, [ApbOp(True, CONTROL, COUNTER_CLEAR, label="clear before an orbit error"),
+                                ApbOp(False, ORBIT_ERROR_COUNT, cycle=orbit_records[1] + 2,
+                                      label="ORBIT_ERROR_COUNT after the earlier clear")], [1])
+    clears = [cycle + 1 for write, cycle, reads, checks in cases if write.addr == CONTROL]
+
+    # Reads whose first access cycle is the cycle of an increment
+    headers = [run.start(n) + delay for n in range(lost_last + 1)]
+    increments = [
+        (CROSSING_COUNT, headers[19], headers),
+        (CRC_COUNT + 4 * CRC_LINK, crc[20], list(crc.values())),
+        (ORBIT_ERROR_COUNT, orbit_records[2], orbit_records),
+        (ALIGN_COUNT + 4 * ALIGN_LINK, align[24], list(align.values())),
+        (INCOMPLETE_COUNT + 4 * LOST_LINK, lost[lost_last], list(lost.values())),
+    ]
+    counter_reads = []
+    for offset, cycle, times in increments:
+        pair = [ApbOp(False, offset, cycle=cycle - 1, label=f"{name_of(offset)} read in its increment cycle"),
+                ApbOp(False, offset, cycle=cycle + 2, label=f"{name_of(offset)} read after the increment")]
+        run.timed += pair
+        counter_reads.append((offset, times, pair))
+    planned = sorted(op.cycle for op in run.timed)
+    if any(later - earlier < SPACING for earlier, later in zip(planned, planned[1:])):
+        raise AssertionError(f"stimulus: planned accesses overlap at cycles {planned}")
+    settle_counters(run, run.start(lost_last + 1) + 3)
+
+    def check(board):
+        errors = []
+        for write, done, reads, values in cases:
+            if completed(write) != done:
+                errors.append(f"stimulus: {write.label} completed in cycle {completed(write)}, planned {done}")
+            for read, value in zip(reads, values):
+                errors += one_wait_state(board, read)
+                if read.result != value:
+                    errors.append(f"{read.label}: read {read.result}, expected {value}")
+        for read, value in zip(sticky_reads, (0, bit)):
+            errors += one_wait_state(board, read)
+            if read.result != value:
+                errors.append(f"{read.label}: read {read.result}, expected {value}")
+        for offset, times, pair in counter_reads:
+            for read in pair:
+                errors += one_wait_state(board, read)
+                first = read.cycle + 1
+                floor = max([clear for clear in clears if clear < first], default=-1)
+                want = count_between(times, floor, first)
+                model = counters_at(board, first)[offset]
+                if read.result != want:
+                    errors.append(f"{read.label}: read {read.result} in cycle {completed(read)}, "
+                                  f"the specification gives {want}")
+                if model != want:
+                    errors.append(f"model: {read.label} gives {model}, the specification {want}")
+            if pair[1].result != pair[0].result + 1:
+                errors.append(f"stimulus: {name_of(offset)} reads {pair[0].result} and {pair[1].result} "
+                              f"around its increment")
+        return errors
+
+    run.checks.append(check)
+    await run_registers(dut, run)
+
+
+# -----------------------------------------------------------------------------
+# Accesses around reset
+# -----------------------------------------------------------------------------
+RESET_LENGTH = 6
+
+
+@cocotb.test()
+async def test_access_around_reset(dut):
+    tag = tag_build(dut)
+    run = Scenario(tag, 8, skew=10, orbit=None, name="access_around_reset").finalize()
+
+    # (label, access, setup cycle after the first reset cycle)
+    cases = [("read set up in reset", ApbOp(False, SEED_THRESHOLD), 2),
+             ("read in the first cycle after reset", ApbOp(False, SEED_THRESHOLD), RESET_LENGTH),
+             ("write in the first cycle after reset", ApbOp(True, VETO_FRACTION, 0x2B), RESET_LENGTH),
+             ("read in the second cycle after reset", ApbOp(False, SEED_THRESHOLD), RESET_LENGTH + 1)]
+    resets = []
+    readback = None
+    crossing = 4
+    for label, op, offset in cases:
+        first = run.start(crossing) + HEADER_DELAY[tag] + 8
+        last = first + RESET_LENGTH
+        resets.append((first, last))
+        run.burst(first - 20, [ApbOp(True, SEED_THRESHOLD, 50, label="threshold before reset")])
+        run.reset(first, last)
+        op.label = label
+        op.cycle = first + offset
+        run.timed.append(op)
+        if op.write:
+            readback = ApbOp(False, VETO_FRACTION, cycle=last + 12, label="fraction after the first write")
+            run.timed.append(readback)
+        relock = run.lock(-(-(last + 2 + HUNT_LIMIT + WINDOW_EARLY + 10 - run.origin) // CROSSING) + 1)
+        run.change_config(relock, fraction=0x2B if op.write else 64)
+        crossing = relock + 2
+
+    def check(board):
+        errors = []
+        for (label, op, offset), (first, last) in zip(cases, resets):
+            seen = completion(board, op)
+            if seen is None:
+                errors.append(f"{label}: never completed")
+                continue
+            done = completed(op)
+            if offset <= RESET_LENGTH and done <= max(op.cycle + 2, last + 2):
+                errors.append(f"{label}: set up in cycle {op.cycle}, apb_pready high in cycle {done}, without "
+                              f"extra wait states after the reset released two edges after cycle {last}")
+            if offset > RESET_LENGTH:
+                errors += one_wait_state(board, op)
+            if seen[1]:
+                errors.append(f"{label}: PSLVERR")
+            if not op.write and seen[0] != 16:
+                errors.append(f"{label}: read {seen[0]}, the reset value is 16")
+            ready = [cycle for cycle in range(first + 1, last + 2) if board.recorder.pready[cycle]]
+            if ready:
+                errors.append(f"apb_pready high in reset at cycles {ready}")
+        if readback is None or readback.result != 0x2B:
+            errors.append(f"VETO_FRACTION after the write in the first cycle reads {readback and readback.result}")
+        return errors
+
+    run.checks.append(check)
+    await run_registers(dut, run)
+
+
+# -----------------------------------------------------------------------------
+# Weight hold window
+# -----------------------------------------------------------------------------
+HOLD_ORBIT = 8
+HOLD_POLL_FIRST = 1
+HOLD_POLL_LAST = 52
+HOLD_LIMIT = 48
+
+
+@cocotb.test()
+async def test_hold_window_edges(dut):
+    tag = tag_build(dut)
+    applies = [HOLD_ORBIT * index for index in range(1, 10)]
+    run = Scenario(tag, applies[-1] + 6, skew=10, orbit=HOLD_ORBIT, name="hold_window_edges").finalize()
+
+    # STATUS in every cycle of the window, over three applies at shifted phases
+    polls = []
+    for phase, n in enumerate(applies[:3]):
+        start = run.start(n)
+        for first in range(HOLD_POLL_FIRST + phase, HOLD_POLL_LAST + 1, SPACING):
+            op = ApbOp(False, STATUS, cycle=start + first - 1, label=f"STATUS at s(0) + {first}")
+            polls.append((first, op))
+            run.timed.append(op)
+
+    # Other accesses inside the window are never held
+    start = run.start(applies[3])
+    free = [ApbOp(False, STATUS, label="STATUS in the window"),
+            ApbOp(True, SEED_THRESHOLD, 16, label="threshold write in the window"),
+            ApbOp(False, TAG_WEIGHT + 8, label="weight read in the window"),
+            ApbOp(True, TAG_BIAS + 4, 0x0123, label="bias write in the window"),
+            ApbOp(True, CONTROL, 0, label="CONTROL write in the window"),
+            ApbOp(False, CRC_COUNT, label="counter read in the window")]
+    run.timed += timed(free, start + 1)
+
+    # Weight writes whose first access cycle is at the given offset from s(0)
+    weights = [(applies[3], 20), (applies[4], 0), (applies[5], 44), (applies[6], 46), (applies[7], 47),
+               (applies[8], 48)]
+    held = []
+    for index, (n, first) in enumerate(weights):
+        op = ApbOp(True, TAG_WEIGHT + 4 * (index + 3), 0x05F0_7F81 + index, cycle=run.start(n) + first - 1,
+                   label=f"weight write at s(0) + {first} of crossing {n}")
+        held.append((n, first, op))
+        run.timed.append(op)
+
+    def check(board):
+        errors = []
+        bits = {}
+        for first, op in polls:
+            errors += exact_response(board, op, 0)
+            if op.result is not None:
+                bits[first] = (op.result >> 3) & 1
+        closed = sorted(first for first, bit in bits.items() if not bit)
+        close = closed[0] if closed else None
+        board.notes.append(f"STATUS.WEIGHT_HOLD from s(0) + {HOLD_POLL_FIRST} on: "
+                           + "".join(str(bits.get(first, "-")) for first in range(HOLD_POLL_FIRST,
+                                                                                   HOLD_POLL_LAST + 1)))
+        if tag:
+            if close is None or close > HOLD_LIMIT:
+                errors.append(f"WEIGHT_HOLD still set {HOLD_LIMIT} cycles after s(0)")
+                return errors
+            if any(bits[first] != int(first < close) for first in bits):
+                errors.append(f"WEIGHT_HOLD is not set from s(0) to one window close, closed first at s(0) + {close}")
+        elif closed != sorted(bits):
+            errors.append("WEIGHT_HOLD set in the cluster build")
+        for op in free:
+            errors += exact_response(board, op, 0)
+        status = free[0].result
+        if status is not None and (status >> 3) & 1 != tag:
+            errors.append(f"STATUS in the window reads {status:#x}")
+        for n, first, op in held:
+            done = completed(op)
+            want = run.start(n) + max(first, close) + 1 if tag else op.cycle + 2
+            if done != want:
+                errors.append(f"{op.label}: apb_pready high in cycle {done}, expected {want} "
+                              f"(s(0) + {want - run.start(n)})")
+            seen = completion(board, op)
+            if seen is not None and seen[1]:
+                errors.append(f"{op.label}: PSLVERR")
+        return errors
+
+    run.checks.append(check)
+    await run_registers(dut, run)
+
+
+# -----------------------------------------------------------------------------
+# Shadow writes at the apply edge, and RESYNC meeting a marker
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_shadow_write_apply_edges(dut):
+    tag = tag_build(dut)
+    run = Scenario(tag, 52, skew=10, orbit=16, name="shadow_write_apply_edges").finalize()
+
+    # LINK_MASK done in s(16) - 1 is applied at 16, done in s(32) waits for the apply at 48
+    early = ApbOp(True, LINK_MASK, 1 << 5, label="mask done in s(0) - 1")
+    late = ApbOp(True, LINK_MASK, 1 << 7, label="mask done in s(0)")
+    run.burst(run.start(16) - 3, [early])
+    run.burst(run.start(32) - 2, [late])
+    run.change_config(16, mask=1 << 5)
+    run.change_config(48, mask=1 << 7)
+
+    def check(board):
+        errors = []
+        for op, done in ((early, run.start(16) - 1), (late, run.start(32))):
+            if completed(op) != done:
+                errors.append(f"stimulus: {op.label} completed in cycle {completed(op)}, planned {done}")
+        return errors
+
+    run.checks.append(check)
+    run.checks.append(expect_headers({15: {"link_mask": 0}, 16: {"link_mask": 1 << 5, "epoch": 0},
+                                      32: {"link_mask": 1 << 5, "epoch": 1}, 47: {"link_mask": 1 << 5},
+                                      48: {"link_mask": 1 << 7, "epoch": 0}}))
+    await run_registers(dut, run)
+
+
+@cocotb.test()
+async def test_resync_meets_marker(dut):
+    tag = tag_build(dut)
+    run = Scenario(tag, 6, skew=10, orbit=None, name="resync_meets_marker").finalize()
+
+    # An off-phase marker is an orbit error, and one in the cycle of the resync write is dropped
+    done = run.start(4) + 5
+    run.resync(done - 2)
+    run.extra_markers.update({done - 21, done})
+    count = ApbOp(False, ORBIT_ERROR_COUNT, cycle=done + 3, label="ORBIT_ERROR_COUNT after the resync")
+    run.timed.append(count)
+    run.lock(-(-(done + DRAIN + 10 - run.origin) // CROSSING))
+
+    def check(board):
+        errors = []
+        resync = [op for op in run.timed if op.label == "resync"][0]
+        if completed(resync) != done:
+            errors.append(f"stimulus: resync completed in cycle {completed(resync)}, planned {done}")
+        if count.result != 1:
+            errors.append(f"ORBIT_ERROR_COUNT reads {count.result} after the resync, one marker is an error and "
+                          f"the marker in the resync cycle is dropped")
+        return errors
+
+    run.checks.append(check)
+    run.checks.append(expect_final_orbit_errors(1))
+    await run_registers(dut, run)
+
+
+def expect_final_orbit_errors(value):
+    def check(board):
+        reads = [read for cycle, addr, read, slverr in board.recorder.reads if (addr & 0xFFC) == ORBIT_ERROR_COUNT]
+        if not reads or reads[-1] != value:
+            return [f"ORBIT_ERROR_COUNT read back {reads[-1:] or None}, expected {value}"]
+        return []
+
+    return check
