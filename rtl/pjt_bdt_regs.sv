@@ -278,37 +278,42 @@ module pjt_bdt_regs
   // Tree table port
   // ---------------------------------------------------------------------------
   table_req_t                                  table_req_q;
+  logic                                        table_write_q;
   logic                                        table_read_start;
-  logic                                        table_write_start;
   logic       [ENGINE_ENTRIES-1:0][NODE_W-1:0] table_rdata;
   logic       [        NODE_W-1:0]             table_read_data;
 
-  assign table_read_start  = access_start & bus_table_read & table_idle;
-  assign table_write_start = write_decode.tree;
+  assign table_read_start = access_start & bus_table_read & table_idle;
 
-  // The request leaves from flops only. A read goes out in the cycle after
-  // its first access cycle and a write in the cycle after it completes, and
-  // the address is held until the next access starts, so the two never meet.
-  // The table ignores the byte strobes and is always written whole.
+  // Address and data are registered in the first access cycle, because the
+  // pins hold them until completion. A read goes out in the next cycle. A
+  // write goes out in its completion cycle, so a reset right after PREADY
+  // cannot lose it. No access starts in a completion cycle, so the two never
+  // meet. The table ignores the byte strobes and is always written whole.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      table_req_q <= '0;
+      table_req_q   <= '0;
+      table_write_q <= 1'b0;
     end else begin
-      table_req_q.read  <= table_read_start;
-      table_req_q.write <= table_write_start;
+      table_req_q.read <= table_read_start;
       if (access_start) begin
+        table_write_q         <= bus_decode.tree & apb_pwrite;
         table_req_q.engine    <= bus_engine;
         table_req_q.table_sel <= bus_slot.table_sel;
         table_req_q.row       <= bus_row;
         table_req_q.index     <= bus_slot.index;
       end
-      if (table_write_start) begin
-        table_req_q.data <= field_mask(table_req_q.table_sel) & apb_pwdata[NODE_W-1:0];
+      if (access_start & apb_pwrite) begin
+        table_req_q.data <= field_mask(bus_slot.table_sel) & apb_pwdata[NODE_W-1:0];
       end
     end
   end
 
-  assign regs_engine_table_req = table_req_q;
+  // A refused write ends with PSLVERR and no commit, so the flag needs no idle term.
+  always_comb begin
+    regs_engine_table_req       = table_req_q;
+    regs_engine_table_req.write = write_commit & table_write_q;
+  end
 
   // Padded to a power of two so that the registered engine never leaves the
   // array. Only mapped engines are ever read. The port returns zero for a
@@ -601,6 +606,6 @@ module pjt_bdt_regs
       write_decode.version, write_decode.size, write_decode.status, write_decode.crossing_count,
       write_decode.empty_count, write_decode.orbit_error_count, write_decode.decision_count,
       write_decode.framing_count, write_decode.align_count, write_decode.upstream_count,
-      write_word[WORD_W-1:INPUT_BLOCK_LOG2]};
+      write_decode.tree, table_req_q.write, write_word[WORD_W-1:INPUT_BLOCK_LOG2]};
 
 endmodule

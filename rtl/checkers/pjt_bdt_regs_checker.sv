@@ -126,7 +126,6 @@ module pjt_bdt_regs_checker
   // Previous-cycle views
   // ---------------------------------------------------------------------------
   logic      [    BDT_ADDR_W-1:0]                    paddr_q;
-  logic      [        DATA_W-1:0]                    pwdata_q;
   bdt_bank_t [               1:0]                    bank_q;
   bdt_bank_t                                         shadow_q;
   logic      [  TREE_COUNT_W-1:0]                    tree_count_q;
@@ -138,7 +137,7 @@ module pjt_bdt_regs_checker
   logic      [      STICKY_W-1:0]                    sticky_set_q;
   logic                                              access_open_q;
   logic                                              table_read_due_q;
-  logic                                              table_write_due_q;
+  logic                                              table_write_due;
   logic      [      ENGINE_W-1:0]                    read_engine_q;
   logic                                              read_leaf_q;
   logic      [        NODE_W-1:0]                    read_entry_q;
@@ -147,21 +146,20 @@ module pjt_bdt_regs_checker
 
   // An access cycle is the first of its access unless the cycle before was a
   // waiting access cycle out of reset. Only the pins are used.
-  assign access_first = apb_access && !access_open_q;
-  assign table_rdata  = (ENGINE_ENTRIES * NODE_W)'(engine_regs_table_rdata);
+  assign access_first    = apb_access && !access_open_q;
+  assign table_rdata     = (ENGINE_ENTRIES * NODE_W)'(engine_regs_table_rdata);
+  assign table_write_due = apb_pready && apb_pwrite && !apb_pslverr && paddr_tree;
 
   always_ff @(posedge clk) begin
-    access_open_q     <= rst_n && apb_waiting;
-    table_read_due_q  <= rst_n && access_first && !apb_pwrite && paddr_tree && table_idle;
-    table_write_due_q <= rst_n && apb_pready && apb_pwrite && !apb_pslverr && paddr_tree;
-    read_engine_q     <= regs_engine_table_req.engine;
-    read_leaf_q       <= request_leaf;
-    read_entry_q      <= table_rdata[read_engine_q] & (read_leaf_q ? NODE_W'({LEAF_W{1'b1}}) : '1);
+    access_open_q    <= rst_n && apb_waiting;
+    table_read_due_q <= rst_n && access_first && !apb_pwrite && paddr_tree && table_idle;
+    read_engine_q    <= regs_engine_table_req.engine;
+    read_leaf_q      <= request_leaf;
+    read_entry_q     <= table_rdata[read_engine_q] & (read_leaf_q ? NODE_W'({LEAF_W{1'b1}}) : '1);
   end
 
   always_ff @(posedge clk) begin
     paddr_q        <= apb_paddr;
-    pwdata_q       <= apb_pwdata;
     bank_q         <= regs_bank;
     shadow_q       <= shadow;
     tree_count_q   <= regs_engine_tree_count;
@@ -220,31 +218,42 @@ module pjt_bdt_regs_checker
   a_table_read_idle :
   assert property (@(posedge clk) disable iff (!rst_n) regs_engine_table_req.read |-> table_idle);
 
-  // A read leaves in the cycle after its first access cycle, and a write in
-  // the cycle after it completes, both from the address held since then.
+  // A read leaves in the cycle after its first access cycle, from the address
+  // of that cycle. A write leaves in its completion cycle, with the address
+  // and data at the pins.
   a_table_read_when_due :
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_engine_table_req.read == table_read_due_q);
 
   a_table_write_when_due :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regs_engine_table_req.write == table_write_due_q);
+      regs_engine_table_req.write == table_write_due);
+
+  a_table_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(regs_engine_table_req.read && regs_engine_table_req.write));
 
   a_table_read_in_access :
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_engine_table_req.read |-> apb_waiting && !apb_pwrite && bus_table_read);
 
-  a_table_request_address :
+  a_table_read_address :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regs_engine_table_req.read || regs_engine_table_req.write |->
+      regs_engine_table_req.read |->
       (regs_engine_table_req.engine == paddr_q[ENGINE_BYTES_LOG2+:ENGINE_W]) &&
       (regs_engine_table_req.row == paddr_q[TREE_BYTES_LOG2+:ROW_W]) &&
       (request_word == paddr_q[WORD_LSB+:TREE_WORD_W]) && request_index_valid);
 
+  a_table_write_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_engine_table_req.write |->
+      (regs_engine_table_req.engine == paddr_engine) && (regs_engine_table_req.row == paddr_row) &&
+      (request_word == paddr_word) && request_index_valid);
+
   a_table_write_data :
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_engine_table_req.write |-> regs_engine_table_req.data ==
-      (pwdata_q[NODE_W-1:0] & (request_leaf ? NODE_W'({LEAF_W{1'b1}}) : '1)));
+      (apb_pwdata[NODE_W-1:0] & (request_leaf ? NODE_W'({LEAF_W{1'b1}}) : '1)));
 
   a_table_read_data :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -343,7 +352,7 @@ module pjt_bdt_regs_checker
 
   cov_table_read_after_write :
   cover property (@(posedge clk) disable iff (!rst_n)
-      regs_engine_table_req.write ##2 regs_engine_table_req.read);
+      regs_engine_table_req.write ##3 regs_engine_table_req.read);
 
   cov_table_access_at_apply :
   cover property (@(posedge clk) disable iff (!rst_n)
