@@ -302,8 +302,8 @@ Marker off phase, closing an orbit     ORBIT_ERROR_COUNT; no other effect
 that is not a multiple of 4 or
 shorter than 8 crossings, or while
 another marker is pending
-Tree table or TREE_COUNT access        PSLVERR, no effect; a read returns zero (8.5)
-while the table is not idle
+Tree table access or TREE_COUNT       PSLVERR, no effect; a read returns zero (8.5)
+write while the table is not idle
 TREE_COUNT above 14 x E, ETA_OFFSET    PSLVERR, no effect
 above 114
 Resync                                 As 4.5
@@ -434,12 +434,13 @@ cycle has ``apb_pready`` low and the second has it high. A read of the tree
 table has three wait states, because the table address is registered before
 the table is read. A write updates the register at the end of the
 cycle in which ``apb_pready`` is high, with byte lanes selected by
-``apb_pstrb``. The tree table ignores ``apb_pstrb`` and is always written
-whole. A read returns the value the register had in the first access
-cycle. ``apb_pslverr`` is set with ``apb_pready`` for an address outside
-the map, for a write to a read-only register and for the refused accesses
-of 5.3, and such an access has no effect. A refused or unmapped read returns
-zero. ``apb_pprot`` is ignored.
+``apb_pstrb``. A tree table write updates its word at the same clock edge,
+but ignores ``apb_pstrb`` and always writes the whole word. A read returns
+the value the register had in the first access cycle. ``apb_pslverr`` is
+set with ``apb_pready`` for an address outside the map, for a write to a
+read-only register and for the refused accesses of 5.3, and such an access
+has no effect. A refused or unmapped read returns zero. ``apb_pprot`` is
+ignored.
 
 8.2 Register map
 ----------------
