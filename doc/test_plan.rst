@@ -407,6 +407,7 @@ Clears and reads meeting each record kind    test_bdt_registers.test_counter_mee
 Access in the first two cycles after reset   test_bdt_registers.test_access_after_reset_edges    none
 Access in reset and right after it           test_bdt_reset.test_access_during_reset             none
                                              test_bdt_reset.test_access_first_cycle_after_reset
+Table write completing just before reset     test_bdt_reset.test_reset_after_table_write         none
 ===========================================  ==================================================  =================================
 
 5.8 Decision Beat

@@ -3,10 +3,10 @@
 # =============================================================================
 import cocotb
 
-from common import check_latency, expect_beats, scenario
+from common import check_latency, expect_beats, expect_responses, scenario
 from pjt_bdt_tb import run_scenario
-from pjt_bdt_tb.stimulus import (ALIGN_DELAY, BLOCK_ID, BLOCK_VERSION, ID, SYNC_CYCLES, TREE_COUNT, VERSION,
-                                 read, write)
+from pjt_bdt_tb.stimulus import (ALIGN_DELAY, BLOCK_ID, BLOCK_VERSION, ID, LEAF_WORD, SYNC_CYCLES, TREE_COUNT,
+                                 VERSION, read, tree_address, write)
 
 RESET_LENGTH = 6
 
@@ -88,4 +88,46 @@ async def test_access_during_reset(dut):
     run.at(first + 2, version)
     reprogram(run, first + RESET_LENGTH + 20)
     run.checks.append(completes_late(version, BLOCK_VERSION))
+    await run_scenario(dut, run)
+
+
+def completes_in(op, cycle):
+    def check(board):
+        access = op.access
+        if access is None or access.ready_cycle != cycle or access.pslverr:
+            seen = "no completion" if access is None or access.ready_cycle is None else \
+                f"ready in cycle {access.ready_cycle}, PSLVERR {access.pslverr}"
+            return [f"{op}: {seen}, expected ready in cycle {cycle} without PSLVERR"]
+        return []
+
+    return check
+
+
+@cocotb.test()
+async def test_reset_after_table_write(dut):
+    """A table write that completes in the cycle before rst_n falls is kept."""
+    run = scenario(dut, "reset_after_table_write", seed=604, crossings=40, skew=20, orbit=24)
+    run.random_config()
+    run.random_trees()
+    run.config["enable"] = 0
+    run.finalize()
+
+    # Node word with junk above FEATURE, so the read-back also checks the field mask
+    last = run.max_trees - 1
+    node = 5
+    feature, threshold = run.trees[last].nodes[node]
+    fresh_word = (threshold ^ 0x5A5A) | (((feature + 7) % 32) << 16)
+    kept = run.trees[0].leaves[3] & 0xFFFF
+
+    # Setup in cycle s, PREADY in s + 2, rst_n low from s + 3
+    setup = run.start(12) + 3
+    first = setup + 3
+    update = write(tree_address(last, node), fresh_word | (0x5A3 << 21), label="before reset")
+    run.at(setup, update)
+    run.reset(first, RESET_LENGTH)
+    fresh_read = read(tree_address(last, node), label="written before reset")
+    kept_read = read(tree_address(0, LEAF_WORD + 3), label="written at setup")
+    run.at(first + RESET_LENGTH + SYNC_CYCLES + 4, fresh_read, kept_read)
+    run.checks.append(completes_in(update, first - 1))
+    run.checks.append(expect_responses([(fresh_read, 0, fresh_word), (kept_read, 0, kept)]))
     await run_scenario(dut, run)
