@@ -553,9 +553,9 @@ while the table is idle. The table is idle when ENABLE is clear in the
 shadow and in both banks. An orbit is at least 8 crossings long, so no
 crossing of an enabled epoch is then in the feature or tree stages. Idle is
 evaluated in the first access cycle, before any apply in that cycle takes
-effect. A tree table or TREE_COUNT access that finds the table not idle ends
-with ``apb_pslverr`` and has no effect, and a refused read returns zero.
-TREE_COUNT can be read at any time.
+effect. A tree table access or TREE_COUNT write that finds the table not
+idle ends with ``apb_pslverr`` and has no effect, and a refused read
+returns zero. TREE_COUNT can be read at any time.
 
 To change the ensemble, software clears ENABLE, waits until
 STATUS.TABLE_IDLE is set (two accepted markers with APPLY_HOLD clear),

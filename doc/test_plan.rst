@@ -396,7 +396,7 @@ Feature                                      Test                               
 Register reset values and read-back          test_bdt_registers.test_register_readback           none
 PSLVERR for a write to a read-only register  test_bdt_registers.test_refused_accesses            cov_pslverr_read_only_write
 Tree table access refused while not idle     test_bdt_registers.test_table_idle_rule             cov_table_refused
-Table read two cycles after a write          test_bdt_config.test_table_access_edges             cov_table_read_after_write
+Table read three cycles after a write        test_bdt_config.test_table_access_edges             cov_table_read_after_write
 Table read waiting in an apply cycle         test_bdt_cover.test_register_meetings               cov_table_access_at_apply
 Shadow write in and before the apply cycle   test_bdt_config.test_shadow_apply_edges             none
 COUNTER_CLEAR meeting a counter increment    test_bdt_cover.test_register_meetings               cov_counter_clear_meets_increment
