@@ -8,6 +8,7 @@ rtl/pjt_link_timer.sv
 rtl/pjt_link_read.sv
 rtl/pjt_link.sv
 // regs
+rtl/pjt_apb_port.sv
 rtl/pjt_regs_counters.sv
 rtl/pjt_regs.sv
 // pileup window seed

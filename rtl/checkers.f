@@ -3,6 +3,7 @@ rtl/checkers/pjt_link_rx_checker.sv
 rtl/checkers/pjt_link_timer_checker.sv
 rtl/checkers/pjt_link_checker.sv
 // regs
+rtl/checkers/pjt_apb_port_checker.sv
 rtl/checkers/pjt_regs_checker.sv
 // pileup window seed
 rtl/checkers/pjt_pileup_checker.sv

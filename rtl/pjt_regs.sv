@@ -161,70 +161,70 @@ module pjt_regs
     logic tag_weight;
   } decode_t;
 
-  typedef struct packed {
-    logic control;
-    logic align_delay;
-    logic link_mask;
-    logic seed_threshold;
-    logic veto_fraction;
-    logic crc_sticky;
-    logic align_sticky;
-    logic incomplete_sticky;
-  } write_decode_t;
+  // ---------------------------------------------------------------------------
+  // Access control
+  // ---------------------------------------------------------------------------
+  logic [WORD_W-1:0] bus_word;
+  logic [WORD_W-1:0] write_word;
+  logic              bus_error;
+  logic [DATA_W-1:0] read_value;
+  logic              access_start;
+  logic              write_commit;
+  logic [DATA_W-1:0] write_keep;
+  logic [DATA_W-1:0] write_bits;
+  logic              weight_hold;
+  logic              weight_port_hold;
+  logic              weight_port_cancel;
 
-  typedef struct packed {
-    logic tag_shift;
-    logic tag_bias;
-    logic tag_weight;
-  } tag_write_decode_t;
+  pjt_apb_port #(
+      .ADDR_W     (ADDR_W),
+      .LATE_CYCLES(0)
+  ) u_port (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .apb_psel            (apb_psel),
+      .apb_penable         (apb_penable),
+      .apb_pwrite          (apb_pwrite),
+      .apb_paddr           (apb_paddr),
+      .apb_pwdata          (apb_pwdata),
+      .apb_pstrb           (apb_pstrb),
+      .apb_pprot           (apb_pprot),
+      .apb_prdata          (apb_prdata),
+      .apb_pready          (apb_pready),
+      .apb_pslverr         (apb_pslverr),
+      .regs_port_error     (bus_error),
+      .regs_port_read_data (read_value),
+      .regs_port_hold      (weight_port_hold),
+      .regs_port_cancel    (weight_port_cancel),
+      .regs_port_late      (1'b0),
+      .regs_port_late_data ('0),
+      .port_regs_start     (access_start),
+      .port_regs_word      (bus_word),
+      .port_regs_write     (write_commit),
+      .port_regs_write_word(write_word),
+      .port_regs_keep      (write_keep),
+      .port_regs_bits      (write_bits)
+  );
 
   // ---------------------------------------------------------------------------
   // Address decode
   // ---------------------------------------------------------------------------
-  logic    [        WORD_W-1:0] bus_word;
+  // The pins are decoded for the read value and the error, which the port
+  // samples in the first access cycle. Write enables decode the word that the
+  // port registered when the access was taken.
   logic    [  LINK_INDEX_W-1:0] bus_link;
   logic    [  BIAS_INDEX_W-1:0] bus_bias;
   logic    [WEIGHT_INDEX_W-1:0] bus_weight;
   decode_t                      bus_decode;
+  decode_t                      write_decode;
   logic                         bus_read_only;
-  logic                         bus_error;
   logic                         bus_weight_write;
 
-  assign bus_word   = apb_paddr[ADDR_W-1:WORD_LSB];
-  assign bus_link   = bus_word[LINK_INDEX_W-1:0];
-  assign bus_bias   = bus_word[BIAS_INDEX_W-1:0];
+  assign bus_link = bus_word[LINK_INDEX_W-1:0];
+  assign bus_bias = bus_word[BIAS_INDEX_W-1:0];
   assign bus_weight = bus_word[WEIGHT_INDEX_W-1:0];
-
-  always_comb begin
-    bus_decode = '0;
-    bus_decode.id = bus_word == WORD_ID;
-    bus_decode.version = bus_word == WORD_VERSION;
-    bus_decode.build = bus_word == WORD_BUILD;
-    bus_decode.control = bus_word == WORD_CONTROL;
-    bus_decode.align_delay = bus_word == WORD_ALIGN_DELAY;
-    bus_decode.status = bus_word == WORD_STATUS;
-    bus_decode.link_mask = bus_word == WORD_LINK_MASK;
-    bus_decode.seed_threshold = bus_word == WORD_SEED_THRESHOLD;
-    bus_decode.veto_fraction = bus_word == WORD_VETO_FRACTION;
-    bus_decode.tag_shift = bus_word == WORD_TAG_SHIFT;
-    bus_decode.crc_sticky = bus_word == WORD_CRC_STICKY;
-    bus_decode.align_sticky = bus_word == WORD_ALIGN_STICKY;
-    bus_decode.incomplete_sticky = bus_word == WORD_INCOMPLETE_STICKY;
-    bus_decode.crossing_count = bus_word == WORD_CROSSING_COUNT;
-    bus_decode.empty_count = bus_word == WORD_EMPTY_COUNT;
-    bus_decode.orbit_error_count = bus_word == WORD_ORBIT_ERROR_COUNT;
-    bus_decode.mac_op_count = bus_word == WORD_MAC_OP_COUNT;
-    bus_decode.crc_count         = (bus_word[WORD_W-1:LINK_BLOCK_LOG2] == BLOCK_CRC_COUNT) &&
-        (32'(bus_word[LINK_BLOCK_LOG2-1:0]) < NUM_SECTORS);
-    bus_decode.align_count       = (bus_word[WORD_W-1:LINK_BLOCK_LOG2] == BLOCK_ALIGN_COUNT) &&
-        (32'(bus_word[LINK_BLOCK_LOG2-1:0]) < NUM_SECTORS);
-    bus_decode.incomplete_count  = (bus_word[WORD_W-1:LINK_BLOCK_LOG2] == BLOCK_INCOMPLETE_COUNT) &&
-        (32'(bus_word[LINK_BLOCK_LOG2-1:0]) < NUM_SECTORS);
-    bus_decode.tag_bias          = (bus_word[WORD_W-1:BIAS_BLOCK_LOG2] == BLOCK_TAG_BIAS) &&
-        (32'(bus_word[BIAS_BLOCK_LOG2-1:0]) < BIASES);
-    bus_decode.tag_weight        = (bus_word[WORD_W-1:WEIGHT_BLOCK_LOG2] == BLOCK_TAG_WEIGHT) &&
-        (32'(bus_word[WEIGHT_BLOCK_LOG2-1:0]) < WEIGHT_WORDS);
-  end
+  assign bus_decode = decode(bus_word);
+  assign write_decode = write_commit ? decode(write_word) : '0;
 
   // The cluster build keeps the tag registers in the map, as zeros that take
   // writes without error, so MAC_OP_COUNT is read-only in the tag build only.
@@ -237,126 +237,59 @@ module pjt_regs
   assign bus_weight_write = TAG_BUILD & apb_pwrite & bus_decode.tag_weight;
 
   // ---------------------------------------------------------------------------
-  // Access control
+  // Weight write hold and cancel
   // ---------------------------------------------------------------------------
-  // The access is taken in its first cycle outside the weight hold window and
-  // completes in the next. A weight write is also refused in an apply cycle
-  // that opens the window, which is the one combinational path to pready.
-  logic                           apb_access;
-  logic                           weight_hold;
-  logic                           access_start;
-  logic                           access_ready_q;
-  logic                           access_error_q;
-  logic                           access_write_q;
-  logic                           access_weight_q;
-  write_decode_t                  access_decode_q;
-  tag_write_decode_t              access_tag_decode_q;
-  logic              [WORD_W-1:0] access_word_q;
-  logic              [DATA_W-1:0] read_value;
-  logic              [DATA_W-1:0] read_data_q;
-  logic                           write_commit;
-  logic              [DATA_W-1:0] write_mask;
-  logic              [DATA_W-1:0] write_keep;
-  logic              [DATA_W-1:0] write_bits;
-
-  assign apb_access   = apb_psel & apb_penable;
-  assign access_start = apb_access & ~apb_pready & ~(bus_weight_write & weight_hold);
+  // A weight write is not taken while the hold window is open. One taken in
+  // the cycle before an apply loses its PREADY in the apply cycle and is taken
+  // again after the window, so that it waits for the next apply.
+  logic access_weight_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      access_ready_q <= 1'b0;
-      access_error_q <= 1'b0;
-    end else begin
-      access_ready_q <= access_start;
-      access_error_q <= access_start & bus_error;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      access_write_q <= 1'b0;
       access_weight_q <= 1'b0;
-      access_decode_q <= '0;
-      access_tag_decode_q <= '0;
-      access_word_q <= '0;
     end else if (access_start) begin
-      access_write_q                    <= apb_pwrite & ~bus_error;
-      access_weight_q                   <= bus_weight_write;
-      access_decode_q.control           <= bus_decode.control;
-      access_decode_q.align_delay       <= bus_decode.align_delay;
-      access_decode_q.link_mask         <= bus_decode.link_mask;
-      access_decode_q.seed_threshold    <= bus_decode.seed_threshold;
-      access_decode_q.veto_fraction     <= bus_decode.veto_fraction;
-      access_decode_q.crc_sticky        <= bus_decode.crc_sticky;
-      access_decode_q.align_sticky      <= bus_decode.align_sticky;
-      access_decode_q.incomplete_sticky <= bus_decode.incomplete_sticky;
-      access_tag_decode_q.tag_shift     <= bus_decode.tag_shift;
-      access_tag_decode_q.tag_bias      <= bus_decode.tag_bias;
-      access_tag_decode_q.tag_weight    <= bus_decode.tag_weight;
-      access_word_q                     <= bus_word;
+      access_weight_q <= bus_weight_write;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_data_q <= '0;
-    end else if (access_start & ~apb_pwrite) begin
-      read_data_q <= read_value;
-    end
-  end
-
-  assign apb_pready   = access_ready_q & ~(access_weight_q & link_regs_apply);
-  assign apb_pslverr  = access_error_q;
-  assign apb_prdata   = read_data_q;
-
-  assign write_commit = apb_pready & access_write_q;
-
-  always_comb begin
-    for (int lane = 0; lane < STROBE_W; lane++) begin
-      write_mask[lane*BYTE_W+:BYTE_W] = {BYTE_W{apb_pstrb[lane]}};
-    end
-  end
-
-  assign write_keep = ~write_mask;
-  assign write_bits = apb_pwdata & write_mask;
+  assign weight_port_hold   = bus_weight_write & weight_hold;
+  assign weight_port_cancel = access_weight_q & link_regs_apply;
 
   // ---------------------------------------------------------------------------
   // Control and alignment delay
   // ---------------------------------------------------------------------------
-  control_reg_t               control_write;
-  logic                       control_lane;
+  control_reg_t               control_bits;
+  control_reg_t               control_keep;
   logic                       resync_q;
   logic                       counter_clear_q;
   logic                       apply_hold_q;
   logic         [DELAY_W-1:0] align_delay_q;
-  logic                       align_delay_write;
 
-  assign control_write     = control_reg_t'(apb_pwdata);
-  assign control_lane      = write_commit & access_decode_q.control & apb_pstrb[0];
-  assign align_delay_write = write_commit & access_decode_q.align_delay;
+  assign control_bits = control_reg_t'(write_bits);
+  assign control_keep = control_reg_t'(write_keep);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       resync_q        <= 1'b0;
       counter_clear_q <= 1'b0;
     end else begin
-      resync_q        <= control_lane & control_write.resync;
-      counter_clear_q <= control_lane & control_write.counter_clear;
+      resync_q        <= write_decode.control & control_bits.resync;
+      counter_clear_q <= write_decode.control & control_bits.counter_clear;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apply_hold_q <= 1'b0;
-    end else if (control_lane) begin
-      apply_hold_q <= control_write.apply_hold;
+    end else if (write_decode.control) begin
+      apply_hold_q <= (apply_hold_q & control_keep.apply_hold) | control_bits.apply_hold;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       align_delay_q <= '0;
-    end else if (align_delay_write) begin
+    end else if (write_decode.align_delay) begin
       align_delay_q <= (align_delay_q & write_keep[DELAY_W-1:0]) | write_bits[DELAY_W-1:0];
     end
   end
@@ -370,27 +303,20 @@ module pjt_regs
   // ---------------------------------------------------------------------------
   cfg_bank_t             cfg_shadow_q;
   cfg_bank_t [BANKS-1:0] cfg_bank_q;
-  logic                  link_mask_write;
-  logic                  seed_threshold_write;
-  logic                  veto_fraction_write;
-
-  assign link_mask_write      = write_commit & access_decode_q.link_mask;
-  assign seed_threshold_write = write_commit & access_decode_q.seed_threshold;
-  assign veto_fraction_write  = write_commit & access_decode_q.veto_fraction;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_shadow_q <= CFG_RESET;
     end else begin
-      if (link_mask_write) begin
+      if (write_decode.link_mask) begin
         cfg_shadow_q.link_mask <= (cfg_shadow_q.link_mask & write_keep[MASK_W-1:0]) |
             write_bits[MASK_W-1:0];
       end
-      if (seed_threshold_write) begin
+      if (write_decode.seed_threshold) begin
         cfg_shadow_q.seed_threshold <= (cfg_shadow_q.seed_threshold &
             write_keep[THRESHOLD_W-1:0]) | write_bits[THRESHOLD_W-1:0];
       end
-      if (veto_fraction_write) begin
+      if (write_decode.veto_fraction) begin
         cfg_shadow_q.veto_fraction <= (cfg_shadow_q.veto_fraction &
             write_keep[VETO_FRACTION_W-1:0]) | write_bits[VETO_FRACTION_W-1:0];
       end
@@ -432,12 +358,10 @@ module pjt_regs
   logic [FRAME_COUNT_W-1:0]                    mac_op_count;
 
   assign sticky_write_ones = write_bits[NUM_SECTORS-1:0];
-  assign crc_sticky_clear        = {NUM_SECTORS{write_commit & access_decode_q.crc_sticky}} &
+  assign crc_sticky_clear = {NUM_SECTORS{write_decode.crc_sticky}} & sticky_write_ones;
+  assign align_sticky_clear = {NUM_SECTORS{write_decode.align_sticky}} & sticky_write_ones;
+  assign incomplete_sticky_clear = {NUM_SECTORS{write_decode.incomplete_sticky}} &
       sticky_write_ones;
-  assign align_sticky_clear      = {NUM_SECTORS{write_commit & access_decode_q.align_sticky}} &
-      sticky_write_ones;
-  assign incomplete_sticky_clear = {NUM_SECTORS{write_commit &
-      access_decode_q.incomplete_sticky}} & sticky_write_ones;
 
   pjt_regs_counters #(
       .TAG_BUILD  (TAG_BUILD),
@@ -485,27 +409,23 @@ module pjt_regs
     tag_bank_t      [       BANKS-1:0]             tag_bank_q;
     tag_shift_reg_t                                shift_keep;
     tag_shift_reg_t                                shift_bits;
-    logic                                          shift_write;
-    logic                                          bias_write;
-    logic                                          weight_write;
     logic                                          hold_window_q;
     logic                                          unused_shift_bits;
 
     // Shifts
     assign shift_keep = tag_shift_reg_t'(write_keep);
     assign shift_bits = tag_shift_reg_t'(write_bits);
-    assign shift_write = write_commit & access_tag_decode_q.tag_shift;
 
     assign unused_shift_bits = ^{shift_keep.reserved_output, shift_keep.reserved_dense,
         shift_keep.reserved_conv, shift_bits.reserved_output, shift_bits.reserved_dense,
-        shift_bits.reserved_conv, access_word_q[WORD_W-1:WEIGHT_INDEX_W]};
+        shift_bits.reserved_conv};
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         shift_conv_q   <= '0;
         shift_dense_q  <= '0;
         shift_output_q <= '0;
-      end else if (shift_write) begin
+      end else if (write_decode.tag_shift) begin
         shift_conv_q   <= (shift_conv_q & shift_keep.shift_conv) | shift_bits.shift_conv;
         shift_dense_q  <= (shift_dense_q & shift_keep.shift_dense) | shift_bits.shift_dense;
         shift_output_q <= (shift_output_q & shift_keep.shift_output) | shift_bits.shift_output;
@@ -513,14 +433,12 @@ module pjt_regs
     end
 
     // Biases
-    assign bias_write = write_commit & access_tag_decode_q.tag_bias;
-
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         bias_q <= '0;
       end else begin
         for (int bias = 0; bias < BIASES; bias++) begin
-          if (bias_write && (access_word_q[BIAS_INDEX_W-1:0] == BIAS_INDEX_W'(bias))) begin
+          if (write_decode.tag_bias && (write_word[BIAS_INDEX_W-1:0] == BIAS_INDEX_W'(bias))) begin
             bias_q[bias] <= (bias_q[bias] & write_keep[BIAS_W-1:0]) | write_bits[BIAS_W-1:0];
           end
         end
@@ -528,18 +446,14 @@ module pjt_regs
     end
 
     // Weights
-    assign weight_write = write_commit & access_tag_decode_q.tag_weight;
-
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         weight_q <= '0;
       end else begin
         for (int word = 0; word < WEIGHT_WORDS; word++) begin
-          for (int lane = 0; lane < STROBE_W; lane++) begin
-            if (weight_write && apb_pstrb[lane] &&
-                (access_word_q[WEIGHT_INDEX_W-1:0] == WEIGHT_INDEX_W'(word))) begin
-              weight_q[word][lane*BYTE_W+:BYTE_W] <= write_bits[lane*BYTE_W+:BYTE_W];
-            end
+          if (write_decode.tag_weight &&
+              (write_word[WEIGHT_INDEX_W-1:0] == WEIGHT_INDEX_W'(word))) begin
+            weight_q[word] <= (weight_q[word] & write_keep) | write_bits;
           end
         end
       end
@@ -599,8 +513,8 @@ module pjt_regs
   end else begin : g_cluster
     logic unused_tag_inputs;
 
-    assign unused_tag_inputs = ^{tag_regs_weights_loaded, access_tag_decode_q, access_word_q,
-        write_bits};
+    assign unused_tag_inputs = ^{tag_regs_weights_loaded, write_decode.tag_shift,
+        write_decode.tag_bias, write_decode.tag_weight};
     assign weight_hold = 1'b0;
     assign tag_shift_read = '0;
     assign tag_bias_read = '0;
@@ -612,8 +526,8 @@ module pjt_regs
   // ---------------------------------------------------------------------------
   // Read mux
   // ---------------------------------------------------------------------------
-  // The value is registered in the first access cycle, so the mux has a whole
-  // cycle from the address pins.
+  // The port registers the value in the first access cycle, so the mux has a
+  // whole cycle from the address pins.
   build_reg_t                                         build_read;
   status_reg_t                                        status_read;
   control_reg_t                                       control_read;
@@ -670,16 +584,56 @@ module pjt_regs
     read_value |= select(bus_decode.tag_weight, tag_weight_read[bus_weight]);
   end
 
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
   function automatic logic [DATA_W-1:0] select(input logic hit, input logic [DATA_W-1:0] value);
     return {DATA_W{hit}} & value;
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // Unused inputs
-  // ---------------------------------------------------------------------------
-  logic unused_bus_bits;
+  function automatic decode_t decode(input logic [WORD_W-1:0] word);
+    decode_t hit;
+    hit = '0;
+    hit.id = word == WORD_ID;
+    hit.version = word == WORD_VERSION;
+    hit.build = word == WORD_BUILD;
+    hit.control = word == WORD_CONTROL;
+    hit.align_delay = word == WORD_ALIGN_DELAY;
+    hit.status = word == WORD_STATUS;
+    hit.link_mask = word == WORD_LINK_MASK;
+    hit.seed_threshold = word == WORD_SEED_THRESHOLD;
+    hit.veto_fraction = word == WORD_VETO_FRACTION;
+    hit.tag_shift = word == WORD_TAG_SHIFT;
+    hit.crc_sticky = word == WORD_CRC_STICKY;
+    hit.align_sticky = word == WORD_ALIGN_STICKY;
+    hit.incomplete_sticky = word == WORD_INCOMPLETE_STICKY;
+    hit.crossing_count = word == WORD_CROSSING_COUNT;
+    hit.empty_count = word == WORD_EMPTY_COUNT;
+    hit.orbit_error_count = word == WORD_ORBIT_ERROR_COUNT;
+    hit.mac_op_count = word == WORD_MAC_OP_COUNT;
+    hit.crc_count = (word[WORD_W-1:LINK_BLOCK_LOG2] == BLOCK_CRC_COUNT) &&
+        (32'(word[LINK_BLOCK_LOG2-1:0]) < NUM_SECTORS);
+    hit.align_count = (word[WORD_W-1:LINK_BLOCK_LOG2] == BLOCK_ALIGN_COUNT) &&
+        (32'(word[LINK_BLOCK_LOG2-1:0]) < NUM_SECTORS);
+    hit.incomplete_count = (word[WORD_W-1:LINK_BLOCK_LOG2] == BLOCK_INCOMPLETE_COUNT) &&
+        (32'(word[LINK_BLOCK_LOG2-1:0]) < NUM_SECTORS);
+    hit.tag_bias = (word[WORD_W-1:BIAS_BLOCK_LOG2] == BLOCK_TAG_BIAS) &&
+        (32'(word[BIAS_BLOCK_LOG2-1:0]) < BIASES);
+    hit.tag_weight = (word[WORD_W-1:WEIGHT_BLOCK_LOG2] == BLOCK_TAG_WEIGHT) &&
+        (32'(word[WEIGHT_BLOCK_LOG2-1:0]) < WEIGHT_WORDS);
+    return hit;
+  endfunction
 
-  assign unused_bus_bits = ^{apb_paddr[WORD_LSB-1:0], apb_pprot, control_write.reserved,
-      write_keep[DATA_W-1:MASK_W]};
+  // ---------------------------------------------------------------------------
+  // Unused bits
+  // ---------------------------------------------------------------------------
+  logic unused_bits;
+
+  // Read-only registers never reach a write, so their write decode is dropped.
+  assign unused_bits = ^{control_bits.reserved, control_keep.reserved, control_keep.resync,
+      control_keep.counter_clear, write_decode.id,
+      write_decode.version, write_decode.build, write_decode.status, write_decode.crossing_count,
+      write_decode.empty_count, write_decode.orbit_error_count, write_decode.mac_op_count,
+      write_decode.crc_count, write_decode.align_count, write_decode.incomplete_count};
 
 endmodule

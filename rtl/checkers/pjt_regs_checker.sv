@@ -1,5 +1,5 @@
 // =============================================================================
-// pjt_regs_checker.sv : APB4 and register file assertions
+// pjt_regs_checker.sv : register file hold, bank and counter assertions
 // =============================================================================
 // Waiver: disable iff samples the asynchronous reset of the design, which
 // lint reports as a net used both synchronously and asynchronously.
@@ -17,9 +17,6 @@ module pjt_regs_checker
     input logic                                                 apb_psel,
     input logic                                                 apb_penable,
     input logic                                                 apb_pwrite,
-    input logic          [       ADDR_W-1:0]                    apb_paddr,
-    input logic          [       DATA_W-1:0]                    apb_pwdata,
-    input logic          [     DATA_W/8-1:0]                    apb_pstrb,
     input logic                                                 apb_pready,
     input logic                                                 apb_pslverr,
     input logic                                                 link_regs_apply,
@@ -38,7 +35,7 @@ module pjt_regs_checker
     input tag_bank_t     [              1:0]                    regs_tag_bank,
     input logic                                                 bus_weight_write,
     input logic                                                 bus_read_only,
-    input logic                                                 access_ready_q,
+    input logic                                                 access_start,
     input logic                                                 weight_hold,
     input logic                                                 counter_clear_q,
     input logic          [  NUM_SECTORS-1:0][ERROR_COUNT_W-1:0] crc_count,
@@ -58,9 +55,7 @@ module pjt_regs_checker
   localparam int unsigned HOLD_WINDOW_MAX = 48;
 
   logic                                        apb_access;
-  logic                                        apb_setup;
   logic                                        apb_waiting;
-  logic                                        request_stable;
   logic [              1:0]                    bank_loaded;
   logic [              1:0]                    cfg_bank_stable;
   logic [              1:0]                    tag_bank_stable;
@@ -68,34 +63,22 @@ module pjt_regs_checker
   logic [  NUM_SECTORS-1:0][ERROR_COUNT_W-1:0] crc_count_next;
 
   assign apb_access  = apb_psel & apb_penable;
-  assign apb_setup   = apb_psel & ~apb_penable;
   assign apb_waiting = apb_access & ~apb_pready;
 
   // ---------------------------------------------------------------------------
   // Previous-cycle views
   // ---------------------------------------------------------------------------
-  logic      [       ADDR_W-1:0]                    paddr_q;
-  logic                                             pwrite_q;
-  logic      [       DATA_W-1:0]                    pwdata_q;
-  logic      [     DATA_W/8-1:0]                    pstrb_q;
   cfg_bank_t [              1:0]                    cfg_bank_q;
   tag_bank_t [              1:0]                    tag_bank_q;
   logic      [FRAME_COUNT_W-1:0]                    crossing_count_q;
   logic      [  NUM_SECTORS-1:0][ERROR_COUNT_W-1:0] crc_count_q;
 
   always_ff @(posedge clk) begin
-    paddr_q          <= apb_paddr;
-    pwrite_q         <= apb_pwrite;
-    pwdata_q         <= apb_pwdata;
-    pstrb_q          <= apb_pstrb;
     cfg_bank_q       <= regs_cfg_bank;
     tag_bank_q       <= regs_tag_bank;
     crossing_count_q <= crossing_count;
     crc_count_q      <= crc_count;
   end
-
-  assign request_stable = (apb_paddr == paddr_q) && (apb_pwrite == pwrite_q) &&
-      (apb_pwdata == pwdata_q) && (apb_pstrb == pstrb_q);
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank_view
     assign bank_loaded[bank]     = link_regs_apply && (link_regs_apply_epoch == bank[0]);
@@ -113,47 +96,15 @@ module pjt_regs_checker
   // of the design is released at a clock edge, where disable iff sees it high.
 
   // ---------------------------------------------------------------------------
-  // Requester rules relied on
+  // Weight hold window
   // ---------------------------------------------------------------------------
-  a_setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && apb_setup |=> apb_access);
-
-  a_request_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && (apb_setup || apb_waiting) |=> request_stable);
-
-  a_access_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && apb_waiting |=> apb_access);
-
-  a_enable_drops :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && apb_access && apb_pready |=> !apb_penable);
-
-  // ---------------------------------------------------------------------------
-  // Completer rules
-  // ---------------------------------------------------------------------------
-  a_ready_in_access :
-  assert property (@(posedge clk) apb_pready |-> apb_access);
-
-  a_error_with_ready :
-  assert property (@(posedge clk) apb_pslverr |-> apb_pready);
-
-  a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !apb_pready && !apb_pslverr);
-
-  a_first_access_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && apb_setup |=> !apb_pready);
-
-  // Every access but a held weight write completes one cycle after it is
-  // taken, unless an apply in that cycle refuses a weight write.
-  a_one_wait_state :
+  // Only a weight write waits more than one cycle: held in the window, or
+  // cut by an apply in the cycle after it was taken.
+  a_only_weight_writes_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && apb_waiting && !(bus_weight_write && weight_hold) |=>
       apb_pready || (bus_weight_write && link_regs_apply));
 
-  // ---------------------------------------------------------------------------
-  // Weight hold window
-  // ---------------------------------------------------------------------------
   a_held_write_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
       apb_pready && bus_weight_write |-> !weight_hold);
@@ -247,6 +198,15 @@ module pjt_regs_checker
   // Cover points: weight writes
   // ---------------------------------------------------------------------------
   logic weight_held_q;
+  logic access_taken_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      access_taken_q <= 1'b0;
+    end else begin
+      access_taken_q <= access_start;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -268,7 +228,7 @@ module pjt_regs_checker
 
   cov_weight_write_cut_by_apply :
   cover property (@(posedge clk) disable iff (!rst_n)
-      access_ready_q && bus_weight_write && link_regs_apply);
+      access_taken_q && bus_weight_write && link_regs_apply);
 
   cov_weight_write_after_hold :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -332,9 +292,6 @@ bind pjt_regs pjt_regs_checker #(
     .apb_psel               (apb_psel),
     .apb_penable            (apb_penable),
     .apb_pwrite             (apb_pwrite),
-    .apb_paddr              (apb_paddr),
-    .apb_pwdata             (apb_pwdata),
-    .apb_pstrb              (apb_pstrb),
     .apb_pready             (apb_pready),
     .apb_pslverr            (apb_pslverr),
     .link_regs_apply        (link_regs_apply),
@@ -353,7 +310,7 @@ bind pjt_regs pjt_regs_checker #(
     .regs_tag_bank          (regs_tag_bank),
     .bus_weight_write       (bus_weight_write),
     .bus_read_only          (bus_read_only),
-    .access_ready_q         (access_ready_q),
+    .access_start           (access_start),
     .weight_hold            (weight_hold),
     .counter_clear_q        (counter_clear_q),
     .crc_count              (crc_count),
