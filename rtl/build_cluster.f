@@ -9,6 +9,8 @@ rtl/pjt_link_read.sv
 rtl/pjt_link.sv
 // regs
 rtl/pjt_apb_port.sv
+rtl/pjt_counter.sv
+rtl/pjt_error_log.sv
 rtl/pjt_regs_counters.sv
 rtl/pjt_regs.sv
 // pileup window seed
