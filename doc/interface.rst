@@ -485,7 +485,7 @@ tag read as zero and ignore writes without error in the cluster build.
 Offset    Name                   Access  Reset         Fields
 ========  =====================  ======  ============  =====================================================
 0x000     ID                     RO      0x504A5450    Block identifier
-0x004     VERSION                RO      0x00010000    Major [31:16], minor [15:0]
+0x004     VERSION                RO      0x00010001    Major [31:16], minor [15:0]
 0x008     BUILD                  RO      see fields    TAG_BUILD [0], RINGS [15:8] = 14, SECTORS [23:16] = 18
 0x010     CONTROL                W1P/RW  0             RESYNC [0] W1P, COUNTER_CLEAR [1] W1P, APPLY_HOLD [2] RW
 0x014     ALIGN_DELAY            RW      0             DELAY [5:0], sampled when the timer locks

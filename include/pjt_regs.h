@@ -56,7 +56,7 @@
  * ----------------------------------------------------------------------------
  */
 #define PJT_ID_RESET                         0x504A5450u
-#define PJT_VERSION_RESET                    0x00010000u
+#define PJT_VERSION_RESET                    0x00010001u
 #define PJT_SEED_THRESHOLD_RESET             16u
 #define PJT_VETO_FRACTION_RESET              64u
 

@@ -178,7 +178,7 @@ package pjt_pkg;
   localparam int unsigned ADDR_W = 12;
   localparam int unsigned DATA_W = 32;
   localparam logic [DATA_W-1:0] BLOCK_ID = 32'h504A_5450;
-  localparam logic [DATA_W-1:0] BLOCK_VERSION = 32'h0001_0000;
+  localparam logic [DATA_W-1:0] BLOCK_VERSION = 32'h0001_0001;
 
   localparam logic [ADDR_W-1:0] ADDR_ID = 12'h000;
   localparam logic [ADDR_W-1:0] ADDR_VERSION = 12'h004;

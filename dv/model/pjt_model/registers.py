@@ -6,7 +6,7 @@ import numpy as np
 from .network import WEIGHTS, signed
 
 ID = 0x504A5450
-VERSION = 0x00010000
+VERSION = 0x00010001
 SECTORS = 18
 RINGS = 14
 

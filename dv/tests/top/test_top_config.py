@@ -69,7 +69,7 @@ async def test_register_access(dut):
     def check(board):
         errors = []
         reads = {op.label or hex(op.addr): op for op in ops}
-        want = {ID: 0x504A5450, VERSION: 0x00010000, BUILD: tag | (14 << 8) | (18 << 16)}
+        want = {ID: 0x504A5450, VERSION: 0x00010001, BUILD: tag | (14 << 8) | (18 << 16)}
         for op in ops[:3]:
             if op.result != want[op.addr]:
                 errors.append(f"register {op.addr:#x}: read {op.result}, expected {want[op.addr]:#x}")

@@ -45,7 +45,7 @@ def register_map(tag):
     """Offset to (name, access, reset value, tag register) for every register."""
     rows = {
         ID: ("ID", "RO", 0x504A5450, False),
-        VERSION: ("VERSION", "RO", 0x00010000, False),
+        VERSION: ("VERSION", "RO", 0x00010001, False),
         BUILD: ("BUILD", "RO", tag | (14 << 8) | (18 << 16), False),
         CONTROL: ("CONTROL", "RW", 0, False),
         ALIGN_DELAY: ("ALIGN_DELAY", "RW", 0, False),
