@@ -469,3 +469,71 @@ modules ``test_pf_*`` run by ``pf.mk``.
      - ``test_vertex.test_single_bin_vertex_sits_on_its_bin`` and
        ``test_lower_bin_wins_tie`` of the model, the vertex checker's
        reference, and every top-level test
+
+6 Review of the Shared Register Modules
+=======================================
+
+The move of the three register files onto one APB port, one saturating
+counter and one error log, and of the two input units onto one crossing
+timer, was reviewed against the three interface specifications by working
+cases through the shared modules cycle by cycle. The review had the
+specifications and the plan of the shared modules only. Its findings and
+their resolution are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 26 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A tree table write completes with ``apb_pready`` in cycle c + 1, but
+       the table request leaves from a flop in c + 2. A reset asserted in
+       c + 2 clears that flop, so the completed write is lost although the
+       table is not reset.
+     - minor
+     - The table address, data and a tree write flag are registered in the
+       first access cycle, and the write goes out in the completion cycle
+       (classifier interface 8.1).
+     - ``test_bdt_reset.test_reset_after_table_write``
+   * - S2
+     - In the cluster build a TAG_WEIGHT write around an apply would be
+       held or cut, and with no tagger to end the hold window every later
+       weight write would wait forever.
+     - risk
+     - The weight write decode, and with it the hold and the cut, is gated
+       by TAG_BUILD, as in release 1.0.
+     - ``test_top_registers.test_hold_window_edges`` in the cluster build
+   * - S3
+     - STATUS.WEIGHT_HOLD taken from the window flop alone reads zero in the
+       apply cycle, where a weight write is already held.
+     - risk
+     - STATUS.WEIGHT_HOLD is the same apply-or-window term that holds the
+       write.
+     - ``test_top_registers.test_hold_window_edges``, which reads STATUS in
+       every cycle of the window
+   * - S4
+     - A counter that saturates by incrementing unless all ones wraps when
+       its step is above one (MAC_OP_COUNT, PILEUP_COUNT), for example from
+       0xFFFFFFFE with a step of 3.
+     - risk
+     - The shared counter clamps on the carry out of the sum.
+     - ``counter.sby`` tasks ``count32_mac`` and ``count32_pileup``
+   * - S5
+     - A PREADY that passes through the cancel gate of the port is no longer
+       a flop output in the correlator, whose outputs all come from flops.
+     - risk
+     - The correlator ties the cancel to zero, so PREADY is the port's
+       ready flop.
+     - ``make synth-pf``, where ``apb_pready`` is driven by that flop
+   * - S6
+     - The classifier's error table refused every TREE_COUNT access while
+       the table is not idle, while the table rule lets TREE_COUNT be read
+       at any time.
+     - minor
+     - The error table and the table rule refuse only a TREE_COUNT write
+       (classifier interface 5.3 and 8.5), as the block already did.
+     - ``test_bdt_registers.test_table_idle_rule``
