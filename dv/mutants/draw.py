@@ -7,7 +7,8 @@
 The candidate lines of every unit are shuffled by shuf with a committed random
 source, and the shuffled order is walked until each unit and each class has its
 quota. The table is never redrawn: with --add N the same walk appends N rows
-from lines not yet in it.
+from lines not yet in it, with as many control rows as bring the block back to
+half control.
 """
 import argparse
 import hashlib
@@ -502,6 +503,33 @@ def write_table(rows: list[dict]) -> None:
     TABLE.write_text(text)
 
 
+def still_stands(row: dict) -> bool:
+    """A removed row keeps its line only while the line holds its old text.
+
+    A row whose line is gone after a rewrite leaves its number free, because
+    another line may stand there now.
+    """
+    if "old" not in row:
+        return True
+    path = ROOT / row["file"]
+    if not path.is_file():
+        return False
+    lines = path.read_text().splitlines()
+    number = int(row["line"])
+    return number <= len(lines) and strip_comment(lines[number - 1]).strip() == row["old"]
+
+
+def class_quotas(existing: list[dict], block: str, count: int) -> dict[str, int]:
+    """Control rows that bring the block's live rows back to half, data the rest."""
+    live = [row for row in existing if block_of(Path(row["file"]).name) == block]
+    if not live:
+        return {"control": count // 2, "data": count - count // 2}
+    control = sum(row["class"] == "control" for row in live)
+    wanted = (len(live) + count) // 2 - control
+    control_left = min(max(wanted, 0), count)
+    return {"control": control_left, "data": count - control_left}
+
+
 def walk(pool, order, starts, unit_left, class_left, taken):
     rows = []
     for index, key in enumerate(order):
@@ -548,9 +576,9 @@ def main() -> int:
     order = shuf(list(pool))
     starts = shuf_starts(len(order))
     removed = read_table(REMOVED)
-    taken = {f"{Path(row['file']).name}:{row['line']}" for row in existing + removed}
+    taken = {f"{Path(row['file']).name}:{row['line']}" for row in existing + removed if still_stands(row)}
     count = arguments.add or TOTAL
-    class_left = {"control": count // 2, "data": count - count // 2}
+    class_left = class_quotas(existing, arguments.block, count)
     unit_left = None if arguments.add and arguments.block == "jet" else quotas(pool, count)
     rows = walk(pool, order, starts, unit_left, class_left, taken)
     if len(rows) != count:
