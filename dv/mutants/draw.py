@@ -589,7 +589,7 @@ def main() -> int:
     for offset, row in enumerate(sorted(rows, key=lambda item: (item["file"], item["line"]))):
         row["id"] = f"m{first_id + offset:02d}"
         row["target"], row["module"] = test_of(Path(row["file"]).name)
-    rows.sort(key=lambda item: item["id"])
+    rows.sort(key=lambda item: int(item["id"][1:]))
     write_table(existing + rows)
     for row in rows:
         print(f"{row['id']}  {row['file']}:{row['line']}  {row['class']:7}  {row['note']}")
