@@ -2,7 +2,7 @@
 # env.py : environment and the test that runs one scenario
 # =============================================================================
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, Timer
 from pyuvm import ConfigDB, uvm_env, uvm_root, uvm_test
 
 from .agents import ApbAgent, LinkAgent, MarkerAgent, Recorder, ResetAgent, Timebase
@@ -43,6 +43,11 @@ class PjtTest(uvm_test):
         scenario = self.scenario
         env = self.env
         timebase = self.timebase
+
+        # Falling reset edge before the first clock edge, whatever the start state
+        self.dut.rst_n.value = 1
+        await Timer(1, "ps")
+        self.dut.rst_n.value = 0
         await timebase.start()
         env.apb.driver.start_master()
         await StreamSeq("links", scenario).start(env.links.sequencer)
