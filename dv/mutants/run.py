@@ -7,6 +7,8 @@
 Every test also runs once on an unmutated copy. A mutant counts as killed only
 when its test passes unmutated and fails on the mutant after the design has
 built. Build errors and wall-clock time-outs are reported, never counted.
+A mutant run stops once more of its cases have failed than the module has
+known failures, because the later cases cannot change the verdict.
 
 Make runs the rows side by side: --list names them, --run runs one into its own
 folder and --report judges them all together.
@@ -37,6 +39,8 @@ UNIT_FILES = {
 
 # Top-level modules and their build
 TAG_MODULES = {"test_top_tag"}
+
+KNOWN_FAILURES = ROOT / "dv" / "tests" / "known_failures.txt"
 
 
 # -----------------------------------------------------------------------------
@@ -127,6 +131,19 @@ def command(row: dict, copy: Path, work: Path, seed: str) -> list[str]:
     raise ValueError(f"{row['id']}: unknown target {target}")
 
 
+def failure_limit(module: str) -> int:
+    """Failed cases after which a run of the module has its verdict.
+
+    One more than the module's known failures, so that at least one of them is
+    a failure that check_results.py counts.
+    """
+    names = []
+    if KNOWN_FAILURES.is_file():
+        names = [line.split()[0] for line in KNOWN_FAILURES.read_text().splitlines()
+                 if line.strip() and not line.startswith("#")]
+    return 1 + sum(name.startswith(f"{module}.") for name in names)
+
+
 def built(work: Path) -> bool:
     """The design elaborated when cocotb started or wrote results."""
     for log in work.glob("test/*/sim.log"):
@@ -152,9 +169,11 @@ def run_one(row: dict, work: Path, seed: str, timeout: float) -> dict:
             return dict(row, result="line gone", seconds=0.0, note=reason)
     argv = command(row, copy, work, seed)
     (work / "command.txt").write_text(" ".join(f"'{arg}'" if " " in arg else arg for arg in argv) + "\n")
+    environment = dict(os.environ, COCOTB_MAX_FAILURES=str(failure_limit(row["module"])))
     start = time.monotonic()
     with open(work / "make.log", "w") as log:
-        process = subprocess.Popen(argv, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+        process = subprocess.Popen(argv, cwd=ROOT, env=environment, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
         try:
             code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
