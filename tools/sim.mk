@@ -6,8 +6,12 @@
 # Simulator (cocotb through the VPI)
 # ------------------------------------------------------------------------------
 SIM_EXE      ?= poppy
-COCOTB_VPI    = $(shell $(VENV_BIN)/cocotb-config --lib-name-path vpi icarus)
-COCOTB_USERS  = $(shell $(VENV_BIN)/cocotb-config --libpython);$(shell $(VENV_BIN)/python -m cocotb_tools.config --pygpi-entry-point)
+
+# Read from the environment on first use and kept, because each call starts
+# Python and a test run has over a hundred simulations
+COCOTB_VPI    = $(eval COCOTB_VPI := $(shell $(VENV_BIN)/cocotb-config --lib-name-path vpi icarus))$(COCOTB_VPI)
+COCOTB_USERS  = $(eval COCOTB_USERS := $(shell $(VENV_BIN)/cocotb-config --libpython);$(shell \
+                  $(VENV_BIN)/python -m cocotb_tools.config --pygpi-entry-point))$(COCOTB_USERS)
 
 # $(call run_cocotb,TOP,FILES,MODULE,PATH,PARAMS,BUILD,SEED,EXTRA)
 define run_cocotb
