@@ -27,7 +27,8 @@ COV_LIB_DIR   = $(shell $(VENV_BIN)/cocotb-config --lib-dir)
 COV_MAIN      = $(shell $(VENV_BIN)/cocotb-config --share)/lib/verilator/verilator.cpp
 COV_VPI_FLAGS = --vpi --public-flat-rw --prefix Vtop -o Vtop \
                 -LDFLAGS "-Wl,-rpath,$(COV_LIB_DIR) -L$(COV_LIB_DIR) -lcocotbvpi_verilator"
-COV_USERS     = $(shell $(VENV_BIN)/cocotb-config --libpython);$(shell $(VENV_BIN)/python -m cocotb_tools.config --pygpi-entry-point)
+COV_USERS     = $(eval COV_USERS := $(shell $(VENV_BIN)/cocotb-config --libpython);$(shell \
+                  $(VENV_BIN)/python -m cocotb_tools.config --pygpi-entry-point))$(COV_USERS)
 
 # Sub-makes read the makefile that includes this file.
 COV_MAKEFILE ?= $(firstword $(MAKEFILE_LIST))
