@@ -121,8 +121,9 @@ TEST_TARGETS = test-model test-unit-sort test-unit-sort-small test-unit-link tes
                $(PF_TEST_TARGETS) $(PF_FORMAL_SIM_TARGETS) $(SHARED_FORMAL_SIM_TARGETS)
 
 # Started first, because they set the length of a parallel run
-TEST_FIRST ?= top-tag-test_top_random top-tag-test_top_random_faults top-tag-test_top_cover \
-              top-cluster-test_top_saturation top-tag-test_top_timer top-tag-test_top_tag
+TEST_FIRST ?= top-tag-test_top_random top-tag-test_top_random_faults top-tag-test_top_timer \
+              top-cluster-test_top_saturation top-tag-test_top_registers top-tag-test_top_cover \
+              top-tag-test_top_tag top-tag-test_top_review
 TEST_ORDER  = $(foreach t,$(TEST_FIRST),$(filter $(t),$(TEST_TARGETS))) $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
 
 top-cluster-%: venv

@@ -27,10 +27,11 @@ FORMAL_TASK_LIST = $(foreach name,$(FORMAL_PROOFS), \
 FORMAL_TASKS     = $(eval FORMAL_TASKS := $(FORMAL_TASK_LIST))$(FORMAL_TASKS)
 
 # Started first, because they set the length of a parallel run
-FORMAL_FIRST ?= out_frames.cluster_bmc out_frames.tag_bmc bdt_merge_insert.default bdt_merge_reference.default \
-                bdt_beats.default sort_insert.default sort_reference.default \
-                pf_sort.default pf_sort_insert_group.default pf_frames.default pf_sort_insert_step.default \
-                pf_sort_reference.default pf_sort_step.default pf_sort_insert.default
+FORMAL_FIRST ?= pf_sort.default pf_sort_insert_group.default out_frames.cluster_bmc bdt_merge_insert.default \
+                sort_insert.default bdt_merge_reference.default out_frames.tag_bmc pf_frames.default \
+                bdt_engine_walk.default bdt_beats.default pf_sort_insert_step.default pf_sort_reference.default \
+                pf_sort_step.default pf_sort_insert.default bdt_engine_tables.default bdt_engine.default \
+                pf_sort_charged.default pf_sort_reference_charged.default
 FORMAL_ORDER  = $(foreach t,$(FORMAL_FIRST),$(filter $(t),$(FORMAL_TASKS))) $(filter-out $(FORMAL_FIRST),$(FORMAL_TASKS))
 
 .PHONY: formal
