@@ -7,7 +7,7 @@ MUTANT_UNITS   ?=
 MUTANT_TIMEOUT ?= 900
 
 # Test modules whose rows start first, the longest first
-MUTANT_FIRST ?= test_top_registers test_link test_top_links test_top_corners test_tag
+MUTANT_FIRST ?= test_top_registers test_bdt_registers test_link test_bdt_random test_tag test_top_corners
 
 MUTANT_PY = PATH=$(VENV_BIN):$$PATH $(VENV_BIN)/python dv/mutants/run.py --units "$(MUTANT_UNITS)" \
             --first "$(MUTANT_FIRST)" --build $(BUILD)
