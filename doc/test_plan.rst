@@ -354,6 +354,7 @@ Jets 1 and 2 across the phi wrap         test_bdt_random.test_random_skewed     
 HT saturated                             test_bdt_values.test_saturated_features    cov_ht_saturated
 MHT saturated                            test_bdt_values.test_saturated_features    cov_mht_saturated
 Mass feature saturated                   test_bdt_values.test_saturated_features    cov_mass_saturated
+MASS_SHIFT of 0 and 31                   test_bdt_random.test_mass_shift_ends       none
 Jets with PHI above 17                   test_bdt_cover.test_phi_outside_format     none
 =======================================  =========================================  ====================
 
