@@ -73,18 +73,50 @@ COV_FIRST       ?= tag.test_top_random tag.test_top_random_faults cluster.test_t
 COV_BUILD_ORDER  = $(foreach b,$(COV_BUILD_FIRST),$(filter $(b),$(COV_BUILDS))) $(filter-out $(COV_BUILD_FIRST),$(COV_BUILDS))
 COV_ORDER        = $(foreach r,$(COV_FIRST),$(filter $(r),$(COV_RUNS))) $(filter-out $(COV_FIRST),$(COV_RUNS))
 
-.PHONY: coverage coverage-report
+.PHONY: coverage coverage-report cov-library
+
+# ------------------------------------------------------------------------------
+# Verilator library objects, compiled once
+# ------------------------------------------------------------------------------
+COV_LIBRARY = $(COV_OBJ)/library
+
+# $(call cov_library_commands,DIR) prints the compile commands of the library
+# objects of the build in DIR, whether or not they are up to date
+cov_library_commands = $(MAKE) -s --no-print-directory -n -B -C $(1) -f Vtop.mk $(COV_MAKE_OPT) \
+                       $$($(MAKE) -s --no-print-directory -C $(1) -f Vtop.mk \
+                            --eval 'cov-print-objects: ; @echo $$(VK_GLOBAL_OBJS)' cov-print-objects)
+
+# The library objects depend on the Verilator options alone, which every build
+# shares, so they are compiled once beside an empty design. A build takes the
+# copies only when its own compile commands for them are the same.
+cov-library: venv
+	@mkdir -p $(COV_LIBRARY)
+	@command -v $(VERILATOR) >/dev/null || { echo "$(VERILATOR) not found"; exit 1; }
+	@echo 'module cov_library; endmodule' > $(COV_LIBRARY)/cov_library.sv
+	@$(VERILATOR) -cc --exe -Mdir $(COV_LIBRARY) --top-module cov_library $(COV_VPI_FLAGS) $(COV_FLAGS) \
+	  $(COV_LIBRARY)/cov_library.sv $(COV_MAIN) \
+	  > $(COV_LIBRARY)/verilate.log 2>&1 || { tail -40 $(COV_LIBRARY)/verilate.log; exit 1; }
+	@$(call cov_library_commands,$(COV_LIBRARY)) > $(COV_LIBRARY)/commands.txt
+	@$(MAKE) --no-print-directory -C $(COV_LIBRARY) -f Vtop.mk $(COV_MAKE_OPT) \
+	  $$(grep -o ' -o [^ ]*' $(COV_LIBRARY)/commands.txt | cut -c5-) \
+	  > $(COV_LIBRARY)/compile.log 2>&1 || { tail -40 $(COV_LIBRARY)/compile.log; exit 1; }
 
 # ------------------------------------------------------------------------------
 # Build of one design with coverage counters
 # ------------------------------------------------------------------------------
-cov-build-%: venv
+cov-build-%: venv cov-library
 	@mkdir -p $(COV_OBJ)/$*
 	@echo "coverage build $*"
 	@command -v $(VERILATOR) >/dev/null || { echo "$(VERILATOR) not found"; exit 1; }
 	@$(VERILATOR) -cc --exe -Mdir $(COV_OBJ)/$* --top-module $(COV_TOP_$*) $(COV_VPI_FLAGS) \
 	  $(COV_FLAGS) $(foreach p,$(COV_PARAMS_$*),-G$(p)) $(COV_FILES_$*) $(COV_MAIN) \
 	  > $(COV_OBJ)/$*/verilate.log 2>&1 || { tail -40 $(COV_OBJ)/$*/verilate.log; exit 1; }
+	@$(call cov_library_commands,$(COV_OBJ)/$*) > $(COV_OBJ)/$*/library.txt
+	@if cmp -s $(COV_OBJ)/$*/library.txt $(COV_LIBRARY)/commands.txt; then \
+	  for object in $$(grep -o ' -o [^ ]*' $(COV_LIBRARY)/commands.txt | cut -c5-); do \
+	    cp $(COV_LIBRARY)/$$object $(COV_LIBRARY)/$${object%.o}.d $(COV_OBJ)/$*/; \
+	  done; \
+	fi
 	@$(MAKE) --no-print-directory -C $(COV_OBJ)/$* -f Vtop.mk $(COV_MAKE_OPT) \
 	  > $(COV_OBJ)/$*/compile.log 2>&1 || { tail -40 $(COV_OBJ)/$*/compile.log; exit 1; }
 
