@@ -7,8 +7,8 @@
 # ------------------------------------------------------------------------------
 SIM_EXE      ?= poppy
 
-# Read from the environment on first use and kept, because each call starts
-# Python and a test run has over a hundred simulations
+# Asked of cocotb on first use and kept, because each call starts Python and
+# a test run has over a hundred simulations
 COCOTB_VPI    = $(eval COCOTB_VPI := $(shell $(VENV_BIN)/cocotb-config --lib-name-path vpi icarus))$(COCOTB_VPI)
 COCOTB_USERS  = $(eval COCOTB_USERS := $(shell $(VENV_BIN)/cocotb-config --libpython);$(shell \
                   $(VENV_BIN)/python -m cocotb_tools.config --pygpi-entry-point))$(COCOTB_USERS)
