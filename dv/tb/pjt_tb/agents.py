@@ -70,9 +70,13 @@ def resolve(handle):
     value = handle.value
     if isinstance(value, Logic):
         return 1 if value == Logic("1") else 0
-    if value.is_resolvable:
-        return value.to_unsigned()
-    return int(str(value).lower().replace("x", "0").replace("z", "0"), 2)
+    # Parsed from the text, because the array's own resolution builds an
+    # object per bit and dominates the run time of the long tests
+    text = str(value).upper().replace("L", "0").replace("H", "1")
+    try:
+        return int(text, 2)
+    except ValueError:
+        return int(str(value).lower().replace("x", "0").replace("z", "0"), 2)
 
 
 # -----------------------------------------------------------------------------
