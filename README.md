@@ -13,7 +13,7 @@ tool setup.
 
 | Folder | Content |
 |---|---|
-| `rtl/` | RTL of the three blocks (`pjt_bdt_*` is the classifier, `pjt_pf_*` the correlator, `pjt_apb_port` and `pjt_counter` are shared register modules of the correlator), file lists `build_cluster.f`, `build_tag.f`, `build_bdt.f` and `build_pf.f`, bound checkers in `rtl/checkers/` with `checkers.f`, `checkers_tag.f`, `checkers_bdt.f` and `checkers_pf.f`, lint waivers |
+| `rtl/` | RTL of the three blocks (`pjt_bdt_*` is the classifier, `pjt_pf_*` the correlator, `pjt_apb_port`, `pjt_counter`, `pjt_error_log` and `pjt_input_timer` are the APB port, counter, error log and input timer modules that the blocks share), file lists `build_cluster.f`, `build_tag.f`, `build_bdt.f` and `build_pf.f`, bound checkers in `rtl/checkers/` with `checkers.f`, `checkers_tag.f`, `checkers_bdt.f` and `checkers_pf.f`, lint waivers |
 | `dv/model/` | NumPy reference models of the jet processor (`pjt_model`), the classifier (`pjt_bdt_model`) and the correlator (`pjt_pf_model`) |
 | `dv/tb/` | cocotb and pyuvm testbenches of the three tops (`pjt_tb`, `pjt_bdt_tb`, `pjt_pf_tb`) |
 | `dv/tests/` | model, unit, top-level, system and gate-level tests, and the trained test ensemble in `dv/tests/cases/bdt_ensemble/` |
@@ -34,9 +34,11 @@ make lint test elab coverage formal mutants
 
 `.ci/run` calls it as one parallel make over every core and prints the wall
 and CPU time of each target. The last full run of `.ci/run`, in a clean
-clone with an empty HOME, took 1,902 s (32 minutes) on 8 cores, against an
-aim of half an hour. Its targets used 4,230 s (test), 2,040 s (coverage),
-4,179 s (formal) and 3,987 s (mutants) of CPU time.
+clone with an empty HOME, took 1,545 s (26 minutes) for the test command on
+8 cores, against an aim of half an hour. Its targets used 3,710 s (test),
+1,634 s (coverage), 3,761 s (formal) and 3,042 s (mutants) of user and
+system CPU time. The test command closed with 884 tests passed and the one
+known failure.
 
 `make venv` installs the pinned Python packages of `dv/requirements.txt`
 into `build/venv`, and every target that needs them calls it. The targets
@@ -49,7 +51,7 @@ versions are listed in `tools/README.rst`.
 | `test` | model tests, unit testbenches of the link, sort, tagger and tree engine units and of the correlator's link unit, top-level tests of both jet processor builds and of the classifier and the correlator at three sizes on the simulator, some from a random start state, the system tests of two jet processors feeding a classifier and of a jet processor and two track links feeding a correlator, and the formal properties in simulation |
 | `elab` | synthesis elaboration of each build and of each classifier and correlator size, refusing latches, combinational loops, undriven or multiply driven nets and reads past the end of an array |
 | `coverage` | the same cocotb tests on Verilator, line, branch and cover point counts of each block in `build/coverage/summary.md`, failing below 90 % or on an unhit cover point |
-| `formal` | SymbiYosys proofs of the jet processor at 4 rings by 6 sectors, of the classifier at two inputs and one engine and of the correlator at one input and one link (`formal/README.rst`) |
+| `formal` | SymbiYosys proofs of the jet processor at 4 rings by 6 sectors, of the classifier at two inputs and one engine and of the correlator at one input and one link, and of the shared counter and error log at the widths the blocks use (`formal/README.rst`) |
 | `mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL, beside the equivalence proofs of the survivors |
 | `synth` | both jet processor builds at the ASAP7 slow corner, area per unit and worst slack in `build/synth/summary.md` |
 | `synth-bdt` | the classifier at (4, 4) and (8, 8), area per unit, worst slack and the latest paths in `build/synth/bdt_summary.md` |
@@ -71,10 +73,16 @@ the six leading jets at a fixed latency. The tag build also scores the four
 leading jets with an integer network on 256 MACs. The block runs on one
 560 MHz clock, 14 clocks per 25 ns crossing, and is configured over APB4.
 
-This is release 1.0 (VERSION register 0x00010000). Every feature of the
+This is release 1.1 (VERSION register 0x00010001). Every feature of the
 specification is built and tested at the top level in both builds. The
 checks that did not pass, and the limits of the proofs, are listed under
 known issues below.
+
+Release 1.1 changes nothing at the ports. The register file takes its APB
+access control, byte lanes and read data from the shared `pjt_apb_port`,
+with the weight hold window as the port's hold and the apply cut as its
+cancel, and its sticky flags and counters from the shared `pjt_error_log`
+and `pjt_counter`. Its own copies of that logic are removed.
 
 ```
  18 links ──► pjt_link ──► pjt_pileup ──► pjt_window ──► pjt_seed ──► pjt_sort ──┐
@@ -115,19 +123,20 @@ make target that measured it.
 
 | Figure | Cluster build | Tag build | Limit | Target that measured it |
 |---|---|---|---|---|
-| Jet processor tests | 233 passed, 1 known failure (below) | | | `make test` |
+| Jet processor tests | 247 passed, 1 known failure (below) | | | `make test` |
 | Latency, last input word to last output beat | 23 clocks, constant | 47 clocks, constant | 24 and 49 | `make test` (`test_top_random`) |
 | Crossings in, frames out, 2,000-crossing runs | 2,000 and 2,000 | 2,000 and 2,000 | no drop | `make test` (`test_top_random`) |
 | MAC array busy while crossings stream | | 88.8 % (3,184 multiply-accumulates per crossing) | at least 85 % | `make test` (`test_top_random`, tag build probe) |
-| Cell area | 17,046 um2 | 40,216 um2 | tag at most 2.5 x cluster | `make synth` |
-| Tag to cluster area ratio | | 2.36 | 2.50 | `make synth` |
-| Worst setup slack at 1,786 ps, slow corner, before placement | +27 ps | +28 ps | 0 | `make synth` |
-| Routed layouts with every net routed, no DRC violation and no negative slack at either corner | 18 of 18 | | all | `make pnr` |
-| Routed netlists proved equal to their RTL | 17 of 18, the cluster block at 4 x 6 without an answer (known issues) | | all | `make pnr` (`pnr-equiv`), and `make pnr-equiv-pjt_link_r14s9` and `make pnr-equiv-pjt_top_cluster_r4s6` for the two layouts with `pjt_link_rx.sv` |
-| Synthesized netlist, four orbits of traffic against the model | 44 of 44 frames | 44 of 44 frames | all | `make pnr` (`gate-sim`) |
-| Synthesized netlist from unknown state, control outputs known after reset | yes | yes | yes | `make pnr` (`gate-reset-x`) |
-| Line, branch and cover point coverage, over both builds and the unit testbenches | 329 of 330 lines (99.7 %), 398 of 398 branches, 70 of 70 cover points | | 90 %, every point | `make coverage` |
-| Mutants | 25 killed, 4 proved equivalent (m01, m20, m24, m26), 1 waived (m15) | | at most two waived | `make mutants` |
+| Cell area | 17,078 um2 | 40,174 um2 | tag at most 2.5 x cluster | `make synth` |
+| Tag to cluster area ratio | | 2.35 | 2.50 | `make synth` |
+| Worst setup slack at 1,786 ps, slow corner, before placement | +25 ps | +29 ps | 0 | `make synth` |
+| Routed layouts with every net routed, no DRC violation and no negative slack at either corner | 18 of 18 | | all | `make pnr`, and `make pnr-layout-pjt_regs_cluster`, `make pnr-layout-pjt_regs_tag` and `make pnr-layout-pjt_top_cluster_r4s6` for the three layouts that release 1.1 changed |
+| Routed netlists proved equal to their RTL | 17 of 18, and the cluster block at 4 x 6 with its reset synchronizer boxed (known issues) | | all | `make pnr` (`pnr-equiv`), `make pnr-equiv-pjt_regs_cluster`, `make pnr-equiv-pjt_regs_tag`, `make pnr-equiv-pjt_top_cluster_r4s6` and `make pnr-equiv-box-pjt_top_cluster_r4s6` for the layouts of release 1.1 |
+| Synthesized netlist, four orbits of traffic against the model | 44 of 44 frames, latency 23 | 44 of 44 frames, latency 47 | all | `make gate-sim` |
+| Synthesized netlist from unknown state, control outputs known after reset | yes | yes | yes | `make gate-reset-x` |
+| Line, branch and cover point coverage, over both builds and the unit testbenches, with the shared modules | 319 of 319 lines, 402 of 402 branches, 70 of 70 cover points | | 90 %, every point | `make coverage` |
+| Mutants (m01 to m30 and m92 to m95, with m13, m16, m18 and m19 removed because their lines are gone) | 25 killed, 4 proved equivalent (m01, m20, m24, m26), 1 waived (m15) | | at most two waived | `make mutants` |
+| Shared counters saturate at all ones, hold there and lose a step to a clear, at 16 and 32 bits and the steps the blocks use | proved by k-induction, depth 5, with the error log's sticky flags at two sources | | | `make formal` (`counter`, `error_log`) |
 | Streaming merge equals a full sort, 4 rings by 3 candidates, full 13-bit ET | proved by k-induction, five proofs of depth 1 to 7 (`formal/README.rst`) | | | `make formal` |
 | Frames neither lost nor duplicated, one tracked crossing | bounded check, depth 96 | bounded check, depth 64 | | `make formal` |
 
@@ -135,16 +144,16 @@ The cell area per unit from `make synth` is listed in the following table.
 
 | Unit | Cluster build (um2) | Tag build (um2) |
 |---|---|---|
-| pjt_link | 10,600 | 10,630 |
-| pjt_regs | 845 | 2,305 |
-| pjt_pileup | 855 | 1,084 |
-| pjt_window | 1,771 | 1,795 |
-| pjt_seed | 1,555 | 1,628 |
-| pjt_sort | 946 | 940 |
-| pjt_out | 472 | 557 |
-| pjt_map | | 5,950 |
-| pjt_tag | | 15,322 |
-| Total | 17,046 | 40,216 |
+| pjt_link | 10,600 | 10,627 |
+| pjt_regs | 908 | 2,480 |
+| pjt_pileup | 848 | 1,091 |
+| pjt_window | 1,770 | 1,799 |
+| pjt_seed | 1,546 | 1,654 |
+| pjt_sort | 934 | 933 |
+| pjt_out | 470 | 559 |
+| pjt_map | | 5,952 |
+| pjt_tag | | 15,070 |
+| Total | 17,078 | 40,174 |
 
 #### Layouts
 
@@ -159,22 +168,21 @@ the MAC array at 64 MACs. Units that take `TAG_BUILD` (pjt_regs, pjt_out)
 are laid out in each build. Every RTL file of both builds is in at least one
 routed layout. The results of `make pnr` are listed in the following table
 (slack in ps, area of standard cells in um2, cells after routing with taps
-and buffers). The two layouts that contain the link receiver
-(`pjt_link_rx.sv`) were measured again after a lost word began to write zero
-into its region word, by `make pnr-layout-pjt_link_r14s9` and
-`make pnr-layout-pjt_top_cluster_r4s6`.
+and buffers). The two layouts of the register file and the cluster block
+at 4 x 6 were measured again on release 1.1, and pjt_link_r14s9 after a lost
+word began to write zero into its region word.
 
 | Layout | Unit | Build | Size | Cells | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Routed |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | pjt_link_r14s9 | pjt_link | both | 14 x 9 (rings x sectors) | 53,175 | 6,706 | +583 | +810 | +55 | +7 | 0 | yes |
-| pjt_top_cluster_r4s6 | pjt_top | cluster | 4 x 6 (rings x sectors) | 36,646 | 4,680 | +149 | +969 | +48 | +9 | 0 | yes |
+| pjt_top_cluster_r4s6 | pjt_top | cluster | 4 x 6 (rings x sectors) | 36,914 | 4,707 | +107 | +953 | +68 | +9 | 0 | yes |
 | pjt_map_r14s9 | pjt_map | tag | 14 x 9 (rings x sectors) | 32,898 | 4,001 | +784 | +1094 | +34 | +8 | 0 | yes |
 | pjt_tag_mac_array_m64 | pjt_tag_mac_array | tag | 64 MACs | 21,333 | 2,348 | +179 | +820 | +29 | +8 | 0 | yes |
-| pjt_regs_tag | pjt_regs | tag | full size | 21,914 | 2,846 | +368 | +951 | +23 | +8 | 0 | yes |
+| pjt_regs_tag | pjt_regs | tag | full size | 23,266 | 2,946 | +248 | +953 | +27 | +9 | 0 | yes |
 | pjt_window | pjt_window | both | full size | 18,704 | 2,239 | +84 | +768 | +30 | +8 | 0 | yes |
 | pjt_seed | pjt_seed | both | full size | 14,004 | 1,635 | +127 | +782 | +30 | +10 | 0 | yes |
 | pjt_tag_operands | pjt_tag_operands | tag | full size | 20,722 | 2,341 | +976 | +1197 | +28 | +10 | 0 | yes |
-| pjt_regs_cluster | pjt_regs | cluster | full size | 9,343 | 1,046 | +717 | +1079 | +11 | +9 | 0 | yes |
+| pjt_regs_cluster | pjt_regs | cluster | full size | 9,916 | 1,111 | +624 | +1043 | +17 | +9 | 0 | yes |
 | pjt_pileup | pjt_pileup | both | full size | 10,954 | 1,293 | +42 | +757 | +25 | +9 | 0 | yes |
 | pjt_sort | pjt_sort | both | full size | 9,926 | 1,196 | +148 | +795 | +21 | +9 | 0 | yes |
 | pjt_tag_weights | pjt_tag_weights | tag | full size | 13,389 | 1,472 | +1048 | +1222 | +30 | +12 | 0 | yes |
@@ -209,11 +217,10 @@ jet processor's verification are listed below.
 | Item | Reason |
 |---|---|
 | `test_onnx.test_direct_u8s8_bit_exact` fails | The runtime's uint8 by int8 MatMulInteger saturates pair sums at 16 bits on hosts without VNNI. The cross-check feeds activations as two nibble planes, which is exact. |
-| Equivalence of the routed cluster block at 4 rings by 6 sectors has no answer | The checker finds no partner in the RTL for the second flop of the reset synchronizer. With its control rule off it proves the layout equal, so glitches on the reset tree of that layout are not checked. With the synchronizer compared at its pins as a box, its own flops prove equal, but the block runs out of its budget without an answer (`tools/README.rst`). The check is counted as failed. |
+| Equivalence of the routed cluster block at 4 rings by 6 sectors has no answer | The checker finds no partner in the RTL for the second flop of the reset synchronizer. With its control rule off it proves the layout equal. With the synchronizer compared at its pins as a box, the 1.1 layout is proved equal with the control rule on, and the synchronizer's own cells too (`tools/README.rst`). The plain check is counted as failed. |
 | Mutant m15 (tag bank reset value) | Waived as equivalent by argument. A formal proof would span the register file, the timer and two taggers and was not run. |
 | Mutant m25 is killed through the tagger's score output | The kill rests on the score output holding its value between valid pulses, a rule of the unit's interface that the block's ports do not show. |
 | The frame proof is bounded, not a full proof | Depth 96 in the cluster build and 64 in the tag build. Reset is applied only in the first cycle. |
-| Saturation of the 32-bit counters is not tested | CROSSING_COUNT, EMPTY_COUNT and MAC_OP_COUNT would need 2^32 events, so the saturation line of the MAC counter is the one line that coverage misses. The 16-bit orbit error counter is tested at saturation. The 32-bit frame counters saturate through a step of the same form, and the MAC counter through the carry of its add. |
 | The merge proof reaches the ring network by instance name | The harness takes the network's output through `u_sort.u_network` with its delay of 5 clocks, so a retimed network needs the harness changed with it. |
 | Jet 4's score reaches the output unit in the last allowed cycle | The tag schedule has no spare cycle, so any added pipeline stage in the tagger moves the tag latency. |
 | Thin setup margin in four layouts | At the slow corner after routing, pjt_pileup has +42 ps (threshold compare and carry-save sum), pjt_tag_combine +71 ps, pjt_tag +78 ps and pjt_window +84 ps. The margin of a layout of the whole block is not known. |
@@ -235,10 +242,19 @@ input. The number of inputs (`NUM_INPUTS`, 2 to 8, default 4) and of tree
 engines (`NUM_ENGINES`, 1 to 8, default 4) are parameters, and the ensemble
 holds up to 14 trees per engine.
 
-This is release 1.0 of the classifier (VERSION register 0x00010000). Every
+This is release 1.1 of the classifier (VERSION register 0x00010001). Every
 feature of its specification is built and tested at its top level, and no
 data corruption or hang is known. The checks that did not pass and the
 limits of the proofs are listed under its known issues below.
+
+Release 1.1 takes the register file's APB access control from the shared
+`pjt_apb_port`, with a tree table read as a late read of two more cycles,
+its sticky flags and counters from the shared `pjt_error_log` and
+`pjt_counter`, and the input unit's crossing timer and drain flush from the
+shared `pjt_input_timer`. A tree table write now updates its word at the
+end of its completion cycle, as the specification gives for every register.
+In 1.0 it landed one cycle later, so a reset in that cycle lost the write.
+Nothing else changes at the ports.
 
 ```
  in_valid/in_data ──► pjt_bdt_input ──► pjt_bdt_merge ──► pjt_bdt_feature ──► pjt_bdt_engine x E ──► pjt_bdt_score ──► pjt_bdt_out ──► out_valid
@@ -282,20 +298,20 @@ engines.
 
 | Figure | Result | Limit | Target that measured it |
 |---|---|---|---|
-| Classifier tests | 220 passed, 0 failed | | `make test` (targets `bdt-*` and `formal-sim-bdt-*`) |
+| Classifier tests | 237 passed, 0 failed | | `make test` (targets `bdt-*` and `formal-sim-bdt-*`) |
 | Latency, last jet beat of the latest input to the decision beat | 41 clocks at (4, 4), 39 at (2, 1), 44 at (8, 8), constant | 49 | `make test` (`test_bdt_random`, `test_bdt_throughput`, `test_bdt_timer`) |
 | Crossings in, decision beats out, 2,000-crossing runs with 56 and 112 trees | 2,000 and 2,000 at (4, 4) and at (8, 8), one beat every 14 clocks | no drop | `make test` (`test_bdt_throughput`, `test_bdt_timer.test_long_random_run`) |
 | Trained ensemble of 56 trees on 420 held-apart events | 420 of 420 beats equal to the offline quantized ensemble, at (4, 4) and (8, 8) | all | `make test` (`test_bdt_ensemble`) |
 | Tree ensemble against the ONNX runtime's tree ensemble operator | score equal bit for bit on about 8,000 feature vectors | all | `make test` (`bdt-model`) |
 | Two jet processors (cluster and tag builds) feeding a two-input classifier | every decision beat equal to the two models chained, two runs of three orbits | all | `make test` (`bdt-system`) |
-| Cell area, slow corner | 23,880 um2 at (4, 4), 45,901 um2 at (8, 8) | | `make synth-bdt` |
-| Worst setup slack at 1,786 ps before placement, by the synthesis estimate of the routed layout, 100 ps kept free for routing | +122 ps at (4, 4), +101 ps at (8, 8) | 0 | `make synth-bdt` |
-| Routed layouts with every net routed, no DRC violation and no negative slack at either corner | 8 of 8 | all | `make pnr-layout-bdt` and `make pnr-check-bdt` |
+| Cell area, slow corner | 23,896 um2 at (4, 4), 45,929 um2 at (8, 8) | | `make synth-bdt` |
+| Worst setup slack at 1,786 ps before placement, by the synthesis estimate of the routed layout, 100 ps kept free for routing | +116 ps at (4, 4), +119 ps at (8, 8) | 0 | `make synth-bdt` |
+| Routed layouts with every net routed, no DRC violation and no negative slack at either corner | 8 of 8 | all | `make pnr-layout-bdt` and `make pnr-check-bdt`, the input, register and whole-block layouts again on release 1.1 |
 | Routed netlists proved equal to their RTL | 7 of 8, and the whole block with its reset synchronizer boxed (known issues) | all | `make pnr-equiv-bdt`, `make pnr-equiv-box-pjt_bdt_top_p2e1` |
 | Synthesized netlist at (4, 4), `test_bdt_jets` against the model | 2 of 2 tests passed, 51 and 55 decision beats equal to the model, latency 41 | all | `make gate-sim-bdt` |
 | Synthesized netlist from unknown state, control outputs known after reset | yes | yes | `make gate-reset-x-bdt` |
-| Line, branch and cover point coverage of the classifier RTL at (4, 4) and of the engine testbench | 502 of 502 lines, 281 of 281 branches, 79 of 79 cover points | 90 %, every point | `make coverage` |
-| Mutants of the classifier (m31 to m61, m59 taken out because it does not build) | 25 killed, 5 proved equivalent (m33, m37, m42, m44, m60), none waived | at most two waived | `make mutants` |
+| Line, branch and cover point coverage of the classifier RTL at (4, 4) and of the engine testbench | 477 of 477 lines, 255 of 255 branches, 79 of 79 cover points | 90 %, every point | `make coverage` |
+| Mutants of the classifier (m31 to m61 and m96 to m101, m59 taken out because it does not build, m47, m48 and m53 to m56 because their lines are gone) | 25 killed, 5 proved equivalent (m33, m37, m42, m44, m60), none waived | at most two waived | `make mutants` |
 | Decision beats neither lost nor duplicated, at their latency, P = 2, E = 1 | bounded check, depth 150 | | `make formal` (`bdt_beats`) |
 | Streaming merge equals a full sort of the twelve jets, full width, P = 2 | proved by k-induction, five proofs of depth 1 to 8 | | `make formal` (`bdt_merge*`) |
 | Engine sum equals a reference walk, E = 1 | proved by k-induction, three proofs of depth 2 | | `make formal` (`bdt_engine`) |
@@ -305,14 +321,14 @@ table. The tree tables are flop arrays and make up most of the engines.
 
 | Unit | (4, 4) (um2) | (8, 8) (um2) |
 |---|---|---|
-| pjt_bdt_input | 2,068 | 4,066 |
-| pjt_bdt_merge | 1,282 | 2,642 |
-| pjt_bdt_feature | 1,291 | 1,286 |
-| pjt_bdt_engine, all engines | 18,324 | 36,664 |
-| pjt_bdt_score | 181 | 270 |
+| pjt_bdt_input | 2,067 | 4,073 |
+| pjt_bdt_merge | 1,278 | 2,642 |
+| pjt_bdt_feature | 1,291 | 1,292 |
+| pjt_bdt_engine, all engines | 18,317 | 36,645 |
+| pjt_bdt_score | 181 | 269 |
 | pjt_bdt_out | 48 | 69 |
-| pjt_bdt_regs | 684 | 899 |
-| Total | 23,880 | 45,901 |
+| pjt_bdt_regs | 710 | 934 |
+| Total | 23,896 | 45,929 |
 
 #### Layouts
 
@@ -327,13 +343,13 @@ standard cells in um2, cells after routing with taps and buffers).
 | Layout | Unit | Size | Cells | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Routed | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | pjt_bdt_engine | pjt_bdt_engine | engine 0 | 48,564 | 5,998 | +453 | +999 | +28 | +10 | 0 | yes | pass |
-| pjt_bdt_input_p8 | pjt_bdt_input | P = 8 | 40,525 | 5,160 | +496 | +773 | +61 | +8 | 0 | yes | pass |
+| pjt_bdt_input_p8 | pjt_bdt_input | P = 8 | 40,117 | 5,134 | +336 | +698 | +76 | +9 | 0 | yes | pass |
 | pjt_bdt_merge_p8 | pjt_bdt_merge | P = 8 | 24,366 | 3,103 | +123 | +856 | +14 | +9 | 0 | yes | pass |
 | pjt_bdt_feature | pjt_bdt_feature | full size | 14,557 | 1,649 | +50 | +768 | +23 | +8 | 0 | yes | pass |
 | pjt_bdt_score_e8 | pjt_bdt_score | E = 8 | 2,855 | 351 | +292 | +849 | +21 | +9 | 0 | yes | pass |
 | pjt_bdt_out | pjt_bdt_out | full size | 915 | 104 | +1094 | +1241 | +12 | +9 | 0 | yes | pass |
-| pjt_bdt_regs_p8e8 | pjt_bdt_regs | P = 8, E = 8 | 8,154 | 1,084 | +620 | +1025 | +20 | +9 | 0 | yes | pass |
-| pjt_bdt_top_p2e1 | pjt_bdt_top | P = 2, E = 1 | 76,275 | 9,780 | +124 | +940 | +72 | +9 | 0 | yes | no answer; boxed: pass |
+| pjt_bdt_regs_p8e8 | pjt_bdt_regs | P = 8, E = 8 | 8,702 | 1,122 | +360 | +1021 | +17 | +9 | 0 | yes | pass |
+| pjt_bdt_top_p2e1 | pjt_bdt_top | P = 2, E = 1 | 76,025 | 9,757 | +113 | +936 | +62 | +4 | 0 | yes | no answer; boxed: pass |
 
 ### Known issues
 
@@ -349,7 +365,7 @@ below. None of them is a known data corruption or hang.
 | Thinnest layout margin | The feature unit's mass product after the bank's shift select has +50 ps at the slow corner in its unit layout. The MHT multipliers are the latest paths of the merge unit layout at eight inputs (+123 ps). An ideal-clock check of the synthesized netlist had shown them up to 42 ps short at (8, 8), but that check charges about twice the routed wire load, and the merge module of the same netlist routes with +162 ps (`tools/README.rst`), so the flow now reports the synthesis estimate alone. The block has not been laid out whole at (4, 4). |
 | Gate-level checks run without timing | The synthesized netlist runs with the typical-corner cell models and no delays. |
 | Some expected values in directed tests come from the testbench's own feature estimate | The score checks of the value tests compute the features with the testbench's estimate, not with an independent model. Every beat is also compared with the reference model. |
-| The register file and the counters repeat the jet processor's APB access logic and counter blocks | The jet processor is released and keeps its RTL, so no shared module was made. |
+| Repeated code | The CONTROL and ALIGN_DELAY registers, the shadow to bank load and the read mux of the register file follow the same form in all three register files, and the merge's sort network follows the jet processor's ring network. They were left as they are in release 1.1. |
 
 ## Particle-flow correlator
 
@@ -369,10 +385,15 @@ marker input. The number of calorimeter inputs (`NUM_CALO`, 1 to 4,
 default 2) and of track links (`NUM_TRACK`, 1 to 4, default 2) are
 parameters.
 
-This is release 1.0 of the correlator (VERSION register 0x00010000). Every
+This is release 1.1 of the correlator (VERSION register 0x00010001). Every
 feature of its specification is built and tested at its top level, and no
 data corruption or hang is known. The checks that did not pass and the
 limits of the proofs are listed under its known issues below.
+
+Release 1.1 takes the sticky flags and error counters from the shared
+`pjt_error_log` and the input unit's crossing timer and drain flush from the
+shared `pjt_input_timer`, which the classifier now uses too. Nothing changes
+at the ports.
 
 ```
  calo_valid/data ──► pjt_pf_input ──► pjt_pf_vertex ──► pjt_pf_link ──► pjt_pf_puppi ──► pjt_pf_sort ──► pjt_pf_out ──► out_valid
@@ -408,8 +429,9 @@ limits of the proofs are listed under its known issues below.
   counts, and a 14-beat output frame every crossing, back to back at full
   rate.
 * Shadowed configuration in two epoch banks, including the weight table, with
-  range checks answered by PSLVERR, and the APB access logic and saturating
-  counters as shared modules (`pjt_apb_port`, `pjt_counter`).
+  range checks answered by PSLVERR, and the APB access logic, error logs
+  and saturating counters as shared modules (`pjt_apb_port`,
+  `pjt_error_log`, `pjt_counter`).
 
 The interface is specified in `doc/pf_interface.rst`, the software register
 header is `include/pjt_pf_regs.h`, and the test plan and review record have
@@ -425,19 +447,20 @@ the number of track links.
 
 | Figure | Result | Limit | Target that measured it |
 |---|---|---|---|
-| Correlator tests | 386 passed, 0 failed | | `make test` (targets `pf-*` and `formal-sim-pf-*`) |
+| Correlator tests | 398 passed, 0 failed | | `make test` (targets `pf-*` and `formal-sim-pf-*`) |
 | Latency, last beat of the latest input to the last output beat | 44 clocks at (1, 1), 45 at (2, 2), 47 at (3, 3), 48 at (4, 4), constant, equal with a calorimeter input latest and with a track link latest | 49 | `make test` (`test_pf_latency`, `test_pf_random`) |
 | Crossings in, frames out, 2,000-crossing runs with 12 tracks on every link and six clusters on every input | 2,000 and 2,000 at (2, 2) and at (4, 4), one frame every 14 clocks, every frame equal to the model | no drop | `make test` (`test_pf_throughput`) |
 | A jet processor (cluster build) and two track links feeding a one-input correlator | every frame equal to the two models chained, two runs of 36 and 48 crossings | all | `make test` (`pf-system`) |
-| Cell area, slow corner | 16,880 um2 at (2, 2), 35,824 um2 at (4, 4) | | `make synth-pf` |
-| Worst setup slack at 1,786 ps before placement, by the synthesis estimate of the routed layout, 100 ps kept free for routing | +127 ps at (2, 2), +126 ps at (4, 4) | 0 | `make synth-pf` |
-| Routed layouts with every net routed, no DRC violation and no negative slack at either corner | 8 of 8 | all | `make pnr-layout-pf` and `make pnr-check-pf` |
+| Cell area, slow corner | 16,872 um2 at (2, 2), 35,771 um2 at (4, 4) | | `make synth-pf` |
+| Worst setup slack at 1,786 ps before placement, by the synthesis estimate of the routed layout, 100 ps kept free for routing | +133 ps at (2, 2), +124 ps at (4, 4) | 0 | `make synth-pf` |
+| Routed layouts with every net routed, no DRC violation and no negative slack at either corner | 8 of 8 | all | `make pnr-layout-pf` and `make pnr-check-pf`, the input, register and whole-block layouts again on release 1.1 |
 | Routed netlists proved equal to their RTL | 7 of 8, and the whole block with its reset synchronizer boxed (known issues) | all | `make pnr-equiv-pf`, `make pnr-equiv-box-pjt_pf_top_p1t1` |
 | Synthesized netlist at (2, 2), `test_pf_random` against the model | 4 of 4 tests passed, 184 frames equal to the model, latency 45 | all | `make gate-sim-pf` |
 | Synthesized netlist from unknown state, control outputs known after reset | yes | yes | `make gate-reset-x-pf` |
-| Line, branch and cover point coverage of the correlator at (2, 2) and of the link testbench at (4, 4) | 501 of 501 lines, 356 of 356 branches, 89 of 89 cover points | 90 %, every point | `make coverage` |
-| Mutants of the correlator (m62 to m91) | 28 killed, 2 proved equivalent (m72, m91), none waived | at most two waived | `make mutants` |
+| Line, branch and cover point coverage of the correlator at (2, 2) and of the link testbench at (4, 4) | 489 of 489 lines, 336 of 336 branches, 89 of 89 cover points | 90 %, every point | `make coverage` |
+| Mutants of the correlator (m62 to m91 and m102, m85 taken out because its line is gone) | 28 killed, 2 proved equivalent (m72, m91), none waived | at most two waived | `make mutants` |
 | Frames neither lost nor duplicated, at their latency, with their crossing's header, P = 1, T = 1 | bounded check, depth 170 | | `make formal` (`pf_frames`) |
+| Shared counters saturate at all ones, hold there and lose a step to a clear, at 16 and 32 bits and the steps the blocks use | proved by k-induction, depth 5, with the error log's sticky flags at two sources | | `make formal` (`counter`, `error_log`) |
 | Chained top-13 registers equal to a full sort, T = 1 | proved by k-induction, nine proofs of depth 1 to 3, the reference lists on their key fields (`formal/README.rst`) | | `make formal` (`pf_sort*`) |
 | Link equal to a reference nearest-cluster search, P = 1, T = 1 | proved by k-induction, depth 10 | | `make formal` (`pf_link`) |
 
@@ -447,14 +470,14 @@ block at (4, 4).
 
 | Unit | (2, 2) (um2) | (4, 4) (um2) |
 |---|---|---|
-| pjt_pf_input | 3,459 | 6,864 |
-| pjt_pf_vertex | 2,688 | 3,439 |
-| pjt_pf_link | 5,659 | 19,677 |
-| pjt_pf_puppi | 1,014 | 1,109 |
-| pjt_pf_sort | 2,298 | 2,766 |
-| pjt_pf_out | 117 | 126 |
-| pjt_pf_regs | 1,643 | 1,841 |
-| Total | 16,880 | 35,824 |
+| pjt_pf_input | 3,462 | 6,858 |
+| pjt_pf_vertex | 2,690 | 3,442 |
+| pjt_pf_link | 5,652 | 19,631 |
+| pjt_pf_puppi | 1,012 | 1,107 |
+| pjt_pf_sort | 2,298 | 2,762 |
+| pjt_pf_out | 117 | 125 |
+| pjt_pf_regs | 1,639 | 1,844 |
+| Total | 16,872 | 35,771 |
 
 #### Layouts
 
@@ -469,13 +492,13 @@ standard cells in um2, cells after routing with taps and buffers).
 | Layout | Unit | Size | Cells | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Routed | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | pjt_pf_link_p4t4 | pjt_pf_link | P = 4, T = 4 | 191,136 | 22,970 | +124 | +829 | +57 | +6 | 0 | yes | pass |
-| pjt_pf_input_p4t4 | pjt_pf_input | P = 4, T = 4 | 68,846 | 8,731 | +384 | +721 | +44 | +8 | 0 | yes | pass |
+| pjt_pf_input_p4t4 | pjt_pf_input | P = 4, T = 4 | 68,760 | 8,723 | +437 | +745 | +54 | +8 | 0 | yes | pass |
 | pjt_pf_vertex_t4 | pjt_pf_vertex | T = 4 | 34,693 | 4,322 | +47 | +757 | +53 | +7 | 0 | yes | pass |
 | pjt_pf_sort_t4 | pjt_pf_sort | T = 4 | 27,084 | 3,431 | +224 | +841 | +24 | +8 | 0 | yes | pass |
-| pjt_pf_regs_p4t4 | pjt_pf_regs | P = 4, T = 4 | 17,095 | 2,283 | +273 | +867 | +20 | +9 | 0 | yes | pass |
+| pjt_pf_regs_p4t4 | pjt_pf_regs | P = 4, T = 4 | 17,303 | 2,289 | +327 | +896 | +18 | +8 | 0 | yes | pass |
 | pjt_pf_puppi_p4 | pjt_pf_puppi | P = 4 | 14,263 | 1,573 | +210 | +830 | +18 | +8 | 0 | yes | pass |
 | pjt_pf_out | pjt_pf_out | full size | 2,186 | 225 | +1069 | +1226 | +23 | +8 | 0 | yes | pass |
-| pjt_pf_top_p1t1 | pjt_pf_top | P = 1, T = 1 | 95,839 | 12,423 | +152 | +838 | +65 | +7 | 0 | yes | no answer; boxed: pass |
+| pjt_pf_top_p1t1 | pjt_pf_top | P = 1, T = 1 | 95,717 | 12,387 | +157 | +891 | +68 | +9 | 0 | yes | no answer; boxed: pass |
 
 ### Known issues
 
@@ -489,7 +512,6 @@ below. None of them is a known data corruption or hang.
 | The sort reference proofs work on the key fields | The reference lists of the two reference proofs and their two lemmas keep only the valid bit, the weighted pT and the index. The other fields follow the index by the argument of `formal/README.rst`, and the full-width lists are compared in simulation (`formal-sim-pf-sort`). All correlator proofs run at one input and one link. |
 | Two mutant proofs assume whole crossings | m72 and m91 are proved for track streams that arrive as whole crossings, which the crossing timer guarantees. m91 is proved equal only in the cycles in which the link reads the vertex. |
 | Some mutants are killed by a bound checker alone | m62, m89 and m90 make a checker assertion fail, which fails the run, while the cocotb checks of their test pass. m79 is killed by one seeded case whose energy lands on the threshold. |
-| The 32-bit counters are not tested at saturation | They would need 2^32 events. The 16-bit ORBIT_ERROR_COUNT is tested at saturation (`test_pf_saturation`), and every counter is the shared `pjt_counter`. |
 | Thinnest layout margin | The vertex unit layout has +47 ps at the slow corner, on the path from its input port (357 ps input delay) into the histogram. In the block the same path starts at a flop of the input unit. |
 | Gate-level checks run without timing | The synthesized netlist runs with the typical-corner cell models and no delays. Layout DRC is the router's own check. |
-| Repeated code | The input unit repeats the classifier input unit's timer instance and drain flush, and the register file's decode and read mux follow the shape of the other two register files, which are released and keep their own. The correlator's testbench agents and gate-level and formal wrappers repeat the classifier's in form. |
+| Repeated code | The register file's CONTROL and ALIGN_DELAY registers, shadow to bank load and read mux follow the form of the other two register files. The correlator's testbench agents and gate-level and formal wrappers repeat the classifier's in form. |
