@@ -278,7 +278,6 @@ module pjt_bdt_regs
   // Tree table port
   // ---------------------------------------------------------------------------
   table_req_t                                  table_req_q;
-  logic                                        table_write_q;
   logic                                        table_read_start;
   logic       [ENGINE_ENTRIES-1:0][NODE_W-1:0] table_rdata;
   logic       [        NODE_W-1:0]             table_read_data;
@@ -292,12 +291,10 @@ module pjt_bdt_regs
   // meet. The table ignores the byte strobes and is always written whole.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      table_req_q   <= '0;
-      table_write_q <= 1'b0;
+      table_req_q <= '0;
     end else begin
       table_req_q.read <= table_read_start;
       if (access_start) begin
-        table_write_q         <= bus_decode.tree & apb_pwrite;
         table_req_q.engine    <= bus_engine;
         table_req_q.table_sel <= bus_slot.table_sel;
         table_req_q.row       <= bus_row;
@@ -309,10 +306,11 @@ module pjt_bdt_regs
     end
   end
 
-  // A refused write ends with PSLVERR and no commit, so the flag needs no idle term.
+  // A refused write ends with PSLVERR and no commit, so the write decode of
+  // the registered word needs no idle term.
   always_comb begin
     regs_engine_table_req       = table_req_q;
-    regs_engine_table_req.write = write_commit & table_write_q;
+    regs_engine_table_req.write = write_decode.tree;
   end
 
   // Padded to a power of two so that the registered engine never leaves the
@@ -606,6 +604,6 @@ module pjt_bdt_regs
       write_decode.version, write_decode.size, write_decode.status, write_decode.crossing_count,
       write_decode.empty_count, write_decode.orbit_error_count, write_decode.decision_count,
       write_decode.framing_count, write_decode.align_count, write_decode.upstream_count,
-      write_decode.tree, table_req_q.write, write_word[WORD_W-1:INPUT_BLOCK_LOG2]};
+      table_req_q.write, write_word[WORD_W-1:INPUT_BLOCK_LOG2]};
 
 endmodule
