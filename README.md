@@ -304,8 +304,8 @@ engines.
 | Trained ensemble of 56 trees on 420 held-apart events | 420 of 420 beats equal to the offline quantized ensemble, at (4, 4) and (8, 8) | all | `make test` (`test_bdt_ensemble`) |
 | Tree ensemble against the ONNX runtime's tree ensemble operator | score equal bit for bit on about 8,000 feature vectors | all | `make test` (`bdt-model`) |
 | Two jet processors (cluster and tag builds) feeding a two-input classifier | every decision beat equal to the two models chained, two runs of three orbits | all | `make test` (`bdt-system`) |
-| Cell area, slow corner | 23,896 um2 at (4, 4), 45,929 um2 at (8, 8) | | `make synth-bdt` |
-| Worst setup slack at 1,786 ps before placement, by the synthesis estimate of the routed layout, 100 ps kept free for routing | +116 ps at (4, 4), +119 ps at (8, 8) | 0 | `make synth-bdt` |
+| Cell area, slow corner | 23,925 um2 at (4, 4), 45,920 um2 at (8, 8) | | `make synth-bdt` |
+| Worst setup slack at 1,786 ps before placement, by the synthesis estimate of the routed layout, 100 ps kept free for routing | +122 ps at (4, 4), +105 ps at (8, 8) | 0 | `make synth-bdt` |
 | Routed layouts with every net routed, no DRC violation and no negative slack at either corner | 8 of 8 | all | `make pnr-layout-bdt` and `make pnr-check-bdt`, the input, register and whole-block layouts again on release 1.1 |
 | Routed netlists proved equal to their RTL | 7 of 8, and the whole block with its reset synchronizer boxed (known issues) | all | `make pnr-equiv-bdt`, `make pnr-equiv-box-pjt_bdt_top_p2e1` |
 | Synthesized netlist at (4, 4), `test_bdt_jets` against the model | 2 of 2 tests passed, 51 and 55 decision beats equal to the model, latency 41 | all | `make gate-sim-bdt` |
@@ -321,14 +321,14 @@ table. The tree tables are flop arrays and make up most of the engines.
 
 | Unit | (4, 4) (um2) | (8, 8) (um2) |
 |---|---|---|
-| pjt_bdt_input | 2,067 | 4,073 |
-| pjt_bdt_merge | 1,278 | 2,642 |
-| pjt_bdt_feature | 1,291 | 1,292 |
-| pjt_bdt_engine, all engines | 18,317 | 36,645 |
-| pjt_bdt_score | 181 | 269 |
+| pjt_bdt_input | 2,064 | 4,072 |
+| pjt_bdt_merge | 1,283 | 2,634 |
+| pjt_bdt_feature | 1,299 | 1,285 |
+| pjt_bdt_engine, all engines | 18,336 | 36,655 |
+| pjt_bdt_score | 182 | 270 |
 | pjt_bdt_out | 48 | 69 |
-| pjt_bdt_regs | 710 | 934 |
-| Total | 23,896 | 45,929 |
+| pjt_bdt_regs | 710 | 933 |
+| Total | 23,925 | 45,920 |
 
 #### Layouts
 
@@ -348,8 +348,8 @@ standard cells in um2, cells after routing with taps and buffers).
 | pjt_bdt_feature | pjt_bdt_feature | full size | 14,557 | 1,649 | +50 | +768 | +23 | +8 | 0 | yes | pass |
 | pjt_bdt_score_e8 | pjt_bdt_score | E = 8 | 2,855 | 351 | +292 | +849 | +21 | +9 | 0 | yes | pass |
 | pjt_bdt_out | pjt_bdt_out | full size | 915 | 104 | +1094 | +1241 | +12 | +9 | 0 | yes | pass |
-| pjt_bdt_regs_p8e8 | pjt_bdt_regs | P = 8, E = 8 | 8,702 | 1,122 | +360 | +1021 | +17 | +9 | 0 | yes | pass |
-| pjt_bdt_top_p2e1 | pjt_bdt_top | P = 2, E = 1 | 76,025 | 9,757 | +113 | +936 | +62 | +4 | 0 | yes | no answer; boxed: pass |
+| pjt_bdt_regs_p8e8 | pjt_bdt_regs | P = 8, E = 8 | 8,739 | 1,121 | +344 | +1005 | +21 | +7 | 0 | yes | pass |
+| pjt_bdt_top_p2e1 | pjt_bdt_top | P = 2, E = 1 | 76,084 | 9,739 | +170 | +952 | +65 | +9 | 0 | yes | no answer; boxed: pass |
 
 ### Known issues
 
