@@ -456,7 +456,7 @@ writes. Unused bits of every register read as zero.
 Offset          Name                   Access  Reset       Fields
 ==============  =====================  ======  ==========  =====================================================
 0x0000          ID                     RO      0x504A4254  Block identifier
-0x0004          VERSION                RO      0x00010001  Major [31:16], minor [15:0]
+0x0004          VERSION                RO      0x00010002  Major [31:16], minor [15:0]
 0x0008          SIZE                   RO      see fields  INPUTS [3:0] = P, ENGINES [11:8] = E,
                                                            TREES [23:16] = 14 x E
 0x0010          CONTROL                W1P/RW  0           RESYNC [0] W1P, COUNTER_CLEAR [1] W1P, APPLY_HOLD [2] RW
@@ -542,8 +542,10 @@ Word       Content                  Fields
 =========  =======================  ===============================================
 
 A read returns the fields with every other bit zero. The tree table is not
-reset. Software writes every tree below TREE_COUNT before it sets the
-enable.
+reset. A reset in the completion cycle of a table write leaves that word
+with its old value or the new one, or undefined where the reset meets the
+clock edge, and every other word keeps its value. Software writes every
+tree below TREE_COUNT before it sets the enable.
 
 8.5 Table rule
 --------------

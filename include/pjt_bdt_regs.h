@@ -82,7 +82,7 @@
  * ----------------------------------------------------------------------------
  */
 #define PJT_BDT_ID_RESET                         0x504A4254u
-#define PJT_BDT_VERSION_RESET                    0x00010001u
+#define PJT_BDT_VERSION_RESET                    0x00010002u
 #define PJT_BDT_CONTROL_RESET                    0x00000000u
 #define PJT_BDT_ALIGN_DELAY_RESET                0x00000000u
 #define PJT_BDT_STATUS_RESET                     0x00000008u

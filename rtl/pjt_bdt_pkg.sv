@@ -237,7 +237,7 @@ package pjt_bdt_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned BDT_ADDR_W = 16;
   localparam logic [31:0] BDT_BLOCK_ID = 32'h504A_4254;
-  localparam logic [31:0] BDT_BLOCK_VERSION = 32'h0001_0001;
+  localparam logic [31:0] BDT_BLOCK_VERSION = 32'h0001_0002;
 
   localparam logic [BDT_ADDR_W-1:0] BDT_ADDR_ID = 16'h0000;
   localparam logic [BDT_ADDR_W-1:0] BDT_ADDR_VERSION = 16'h0004;

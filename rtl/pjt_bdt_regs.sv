@@ -277,47 +277,62 @@ module pjt_bdt_regs
   // ---------------------------------------------------------------------------
   // Tree table port
   // ---------------------------------------------------------------------------
-  table_req_t                                  table_req_q;
-  logic                                        table_read_start;
-  logic       [ENGINE_ENTRIES-1:0][NODE_W-1:0] table_rdata;
-  logic       [        NODE_W-1:0]             table_read_data;
+  logic                                  table_read_q;
+  logic [      ENGINE_W-1:0]             table_engine_q;
+  logic [   TABLE_SEL_W-1:0]             table_sel_q;
+  logic [         ROW_W-1:0]             table_row_q;
+  logic [        PATH_W-1:0]             table_index_q;
+  logic [        NODE_W-1:0]             table_data_q;
+  logic                                  table_read_start;
+  logic [ENGINE_ENTRIES-1:0][NODE_W-1:0] table_rdata;
+  logic [        NODE_W-1:0]             table_read_data;
 
   assign table_read_start = access_start & bus_table_read & table_idle;
 
-  // Address and data are registered in the first access cycle, because the
-  // pins hold them until completion. A read goes out in the next cycle. A
-  // write goes out in its completion cycle, so a reset right after PREADY
-  // cannot lose it. No access starts in a completion cycle, so the two never
-  // meet. The table ignores the byte strobes and is always written whole.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      table_req_q <= '0;
+      table_read_q <= 1'b0;
     end else begin
-      table_req_q.read <= table_read_start;
-      if (access_start) begin
-        table_req_q.engine    <= bus_engine;
-        table_req_q.table_sel <= bus_slot.table_sel;
-        table_req_q.row       <= bus_row;
-        table_req_q.index     <= bus_slot.index;
-      end
-      if (access_start & apb_pwrite) begin
-        table_req_q.data <= field_mask(bus_slot.table_sel) & apb_pwdata[NODE_W-1:0];
-      end
+      table_read_q <= table_read_start;
+    end
+  end
+
+  // Address and data are registered in the first access cycle, because the
+  // pins hold them until completion, and the write goes out in the
+  // completion cycle. They have no reset, because the table keeps its words
+  // through a reset and a clear of the address or data could reach the table
+  // ahead of the fall of the write enable. A reset then only drops the
+  // enable. The table ignores the byte strobes and is always written whole.
+  always_ff @(posedge clk) begin
+    if (access_start) begin
+      table_engine_q <= bus_engine;
+      table_sel_q    <= bus_slot.table_sel;
+      table_row_q    <= bus_row;
+      table_index_q  <= bus_slot.index;
+    end
+    if (access_start & apb_pwrite) begin
+      table_data_q <= field_mask(bus_slot.table_sel) & apb_pwdata[NODE_W-1:0];
     end
   end
 
   // A refused write ends with PSLVERR and no commit, so the write decode of
-  // the registered word needs no idle term.
+  // the registered word needs no idle term. No access starts in a completion
+  // cycle, so a read and a write never meet.
   always_comb begin
-    regs_engine_table_req       = table_req_q;
-    regs_engine_table_req.write = write_decode.tree;
+    regs_engine_table_req.write     = write_decode.tree;
+    regs_engine_table_req.read      = table_read_q;
+    regs_engine_table_req.engine    = table_engine_q;
+    regs_engine_table_req.table_sel = table_sel_q;
+    regs_engine_table_req.row       = table_row_q;
+    regs_engine_table_req.index     = table_index_q;
+    regs_engine_table_req.data      = table_data_q;
   end
 
   // Padded to a power of two so that the registered engine never leaves the
   // array. Only mapped engines are ever read. The port returns zero for a
   // refused read.
   assign table_rdata = (ENGINE_ENTRIES * NODE_W)'(engine_regs_table_rdata);
-  assign table_read_data = field_mask(table_req_q.table_sel) & table_rdata[table_req_q.engine];
+  assign table_read_data = field_mask(table_sel_q) & table_rdata[table_engine_q];
   assign table_read_value = DATA_W'(table_read_data);
 
   // ---------------------------------------------------------------------------
@@ -604,6 +619,6 @@ module pjt_bdt_regs
       write_decode.version, write_decode.size, write_decode.status, write_decode.crossing_count,
       write_decode.empty_count, write_decode.orbit_error_count, write_decode.decision_count,
       write_decode.framing_count, write_decode.align_count, write_decode.upstream_count,
-      table_req_q.write, write_word[WORD_W-1:INPUT_BLOCK_LOG2]};
+      write_word[WORD_W-1:INPUT_BLOCK_LOG2]};
 
 endmodule

@@ -6,7 +6,7 @@ from dataclasses import dataclass, field, replace
 from .trees import ROWS, TREE_WORDS, LEAF_WORD, NODES
 
 BLOCK_ID = 0x504A4254
-BLOCK_VERSION = 0x00010001
+BLOCK_VERSION = 0x00010002
 
 ADDR_ID = 0x0000
 ADDR_VERSION = 0x0004

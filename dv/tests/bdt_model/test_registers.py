@@ -21,7 +21,7 @@ def test_identification_and_timing():
         for name in ("ID", "VERSION", "SIZE", "STATUS"):
             stim.read(ADDR[name])
         result = run(stim, inputs, engines)
-        assert [r[1] for r in result.apb] == [0x504A4254, 0x00010001, inputs | engines << 8 | 14 * engines << 16, 0x8]
+        assert [r[1] for r in result.apb] == [0x504A4254, 0x00010002, inputs | engines << 8 | 14 * engines << 16, 0x8]
         assert [r[0] - a.setup_cycle for r, a in zip(result.apb, stim.apb)] == [2] * 4
         assert all(r[2] == 0 for r in result.apb)
 
