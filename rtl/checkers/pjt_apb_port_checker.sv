@@ -53,8 +53,9 @@ module pjt_apb_port_checker
     pstrb_q  <= apb_pstrb;
   end
 
+  // A read need not hold PWDATA, so only a write compares it.
   assign request_stable = (apb_paddr == paddr_q) && (apb_pwrite == pwrite_q) &&
-      (apb_pwdata == pwdata_q) && (apb_pstrb == pstrb_q);
+      (!pwrite_q || (apb_pwdata == pwdata_q)) && (apb_pstrb == pstrb_q);
 
   // Two-cycle rules also sample rst_n in their antecedent, because the reset
   // of the design is released at a clock edge, where disable iff sees it high.
