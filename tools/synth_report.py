@@ -13,6 +13,9 @@ SUMMARY_RE = re.compile(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, are
                         r"the clock of (\d+) ps is (met|missed) with (-?\d+) ps")
 MISS_RE = re.compile(r"\[FLOW-040\].*clock of (\d+) ps is missed by (\d+) ps")
 
+# Tag build cell area against the cluster build's, at most
+AREA_RATIO_LIMIT = 2.5
+
 
 def read_build(folder: Path) -> dict:
     log = (folder / "synth.log").read_text()
@@ -196,13 +199,20 @@ def main() -> int:
     cluster, tag = builds["cluster"]["total"], builds["tag"]["total"]
     lines.append(f"| total | {cluster:.1f} | {tag:.1f} |")
     lines.append("")
-    lines.append(f"Tag to cluster area ratio: {tag / cluster:.2f} (limit 2.50)")
+    lines.append(f"Tag to cluster area ratio: {tag / cluster:.2f} (limit {AREA_RATIO_LIMIT:.2f})")
     for name in ("cluster", "tag"):
         lines.append(f"Worst setup slack, {name} build: {builds[name]['slack']} ps at 1786 ps")
     text = "\n".join(lines)
     print(text)
     (root / "summary.md").write_text(text + "\n")
-    return 0
+
+    failures = [f"{name} build misses the clock" for name in ("cluster", "tag")
+                if builds[name]["slack"] < 0]
+    if tag > AREA_RATIO_LIMIT * cluster:
+        failures.append(f"tag to cluster area ratio {tag / cluster:.2f} is above {AREA_RATIO_LIMIT:.2f}")
+    for failure in failures:
+        print(failure)
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":
