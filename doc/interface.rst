@@ -150,10 +150,11 @@ it.
 
 Each receiver writes its frames into four slots. A slot holds 14 region
 words, a bunch-counter tag with its own valid bit, and a good flag. The
-slot of a frame is chosen by a frame counter local to the receiver, which is
-set to (candidate bunch counter + 1) mod 4 when the receiver enters sync and
-advances by one, modulo 4, at every frame start. The received bunch counter
-is used only as the tag.
+slot of a frame is chosen by a frame counter local to the receiver. The
+counter is set when the receiver enters sync so that the first frame in sync
+is written to slot (candidate bunch counter + 1) mod 4, and advances by one,
+modulo 4, at every later frame start. The received bunch counter is used
+only as the tag.
 
 The buffer is written as follows, in sync only:
 
@@ -224,11 +225,13 @@ Writing 1 to CONTROL.RESYNC starts a resync. If the write completes in
 cycle t, no crossing starts after cycle t. Crossings that started at or
 before cycle t run to completion and emit their frames. A marker whose
 crossing 0 would start after cycle t is dropped, with no apply and no
-orbit error, and so is a marker in cycle t itself. The timer
-is unlocked from cycle t + 1 and draining from cycle t + 1 to cycle t + 80.
-Markers in those cycles are ignored. The first marker from cycle t + 81 on
-locks the timer again, as in 4.1. A resync while unlocked only starts the
-drain. The receivers are not affected by a resync.
+orbit error, and so is a marker in cycle t itself. A marker before cycle t
+that is not accepted is still an orbit error. The timer is unlocked from
+cycle t + 1 and draining from cycle t + 1 to cycle t + 80. Markers in those
+cycles are ignored. The first marker from cycle t + 81 on locks the timer
+again, as in 4.1. A resync while unlocked only starts the drain, and a
+resync during a drain starts it again, with t the cycle of the later write.
+The receivers are not affected by a resync.
 
 5 Verdict and Errors
 ====================
@@ -471,7 +474,8 @@ cycle in which ``apb_pready`` is high, with byte lanes selected by
 ``apb_pstrb``. A read returns the value the register had in the first
 access cycle. ``apb_pslverr`` is set with ``apb_pready`` for an address
 outside the map and for a write to a read-only register, and such a write
-has no effect. ``apb_pprot`` is ignored.
+has no effect. A read of an address outside the map returns zero.
+``apb_pprot`` is ignored.
 
 9.2 Register map
 ----------------
@@ -479,7 +483,8 @@ has no effect. ``apb_pprot`` is ignored.
 The registers are listed in the following table. RO is read-only, RW is
 read-write, W1C is write 1 to clear, W1P is a write-1 pulse that reads as
 zero, and RW-S is a shadowed read-write register (9.3). Registers marked
-tag read as zero and ignore writes without error in the cluster build.
+tag, MAC_OP_COUNT included, read as zero and ignore writes without error in
+the cluster build.
 
 ========  =====================  ======  ============  =====================================================
 Offset    Name                   Access  Reset         Fields
@@ -526,9 +531,10 @@ every register read as zero. The counters count as follows:
 
 COUNTER_CLEAR clears every counter and none of the sticky flags.
 
-STATUS.EPOCH is the epoch of the most recently started crossing, and
-STATUS.MARKER_PENDING is set from an accepted marker, or a marker that
-locks, until its crossing starts.
+STATUS.EPOCH is the epoch of the most recently started crossing, counting a
+crossing that starts in the first access cycle of the read.
+STATUS.MARKER_PENDING is set from the cycle after an accepted marker, or a
+marker that locks, to the cycle before its crossing starts.
 
 9.3 Shadow registers and the configuration epoch
 ------------------------------------------------
@@ -553,14 +559,15 @@ shadows and sets the epoch to 0.
 ----------------------------
 
 In the tag build, an apply opens the hold window in cycle s(0). The window
-closes when the output layer has loaded its weights for crossing 0, at
-most 48 cycles after s(0). A write to a TAG_WEIGHT address whose access
-phase falls in the window is held with ``apb_pready`` low until the window
-has closed, and then completes as normal with one more cycle. It takes
-effect at the following apply. STATUS.WEIGHT_HOLD is set while the window
-is open. A resync does not shorten an open window: crossing 0 has already
-started and runs to completion, so the window always closes and the port
-never locks up. Writes to other registers, and all reads, are never held.
+closes when the output layer has loaded its weights for crossing 0, at most
+48 cycles after s(0). A write to a TAG_WEIGHT address whose first access
+cycle is in the window, or that would complete in it (s(0) included), is
+held with ``apb_pready`` low until the window has closed, and then completes
+as normal with one more cycle. It takes effect at the following apply.
+STATUS.WEIGHT_HOLD is set while the window is open. A resync does not
+shorten an open window: crossing 0 has already started and runs to
+completion, so the window always closes and the port never locks up. Writes
+to other registers, and all reads, are never held.
 
 9.5 Meeting requests
 --------------------
@@ -591,8 +598,9 @@ RESYNC and a marker in one cycle                  The marker is dropped if its c
 RESYNC written while a weight write is held       Not possible: the port is busy with the held write
 Two markers pending                               The second is an orbit error
 Access while ``rst_n`` is low                     ``apb_pready`` is low; the access does not complete
-Access starting in the first cycle after reset    Completes once the synchronized reset is released,
-                                                  with extra wait states
+Access starting in the first cycle after reset    Completes as an access whose first access cycle is the
+                                                  first cycle after the block leaves reset (10), unless
+                                                  it is a held weight write (9.4)
 ================================================  ========================================================
 
 10 Reset
