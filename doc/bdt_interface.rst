@@ -196,13 +196,15 @@ of the following hold:
 * no earlier accepted marker is still waiting for its crossing to start;
 * no resync is in progress.
 
-An accepted marker makes its crossing bunch counter 0 with the orbit-start
-flag. Any other marker while locked, or while a lock is pending, is an
-orbit error, recorded two cycles after the marker in ORBIT_ERROR_COUNT and
-otherwise ignored. An orbit must be a multiple of 4 crossings long, because
-the buffer slot of a crossing is its bunch counter modulo 4. Orbits of at
-least 24 crossings are supported at every alignment delay, because an
-accepted marker's crossing then always starts before the next marker.
+A marker in the start cycle of an earlier accepted marker's crossing finds
+that marker no longer pending. An accepted marker makes its crossing bunch
+counter 0 with the orbit-start flag. Any other marker while locked, or while
+a lock is pending, is an orbit error, recorded two cycles after the marker
+in ORBIT_ERROR_COUNT and otherwise ignored. An orbit must be a multiple of 4
+crossings long, because the buffer slot of a crossing is its bunch counter
+modulo 4. Orbits of at least 24 crossings are supported at every alignment
+delay, because an accepted marker's crossing then always starts before the
+next marker.
 
 4.3 Reading a crossing
 ----------------------
@@ -247,9 +249,10 @@ Writing 1 to CONTROL.RESYNC starts a resync. If the write completes in
 cycle t, no crossing starts after cycle t. Crossings that started at or
 before cycle t run to completion and emit their decision beats. A marker
 whose crossing 0 would start after cycle t is dropped with no apply and no
-orbit error, and so is a marker in cycle t itself. The timer is unlocked
-from cycle t + 1 and draining from cycle t + 1 to cycle t + 80. Markers in
-those cycles are ignored. Every tag valid bit and good flag is cleared in
+orbit error, and so is a marker in cycle t itself. A marker before cycle t
+that is not accepted is still an orbit error. The timer is unlocked from
+cycle t + 1 and draining from cycle t + 1 to cycle t + 80. Markers in those
+cycles are ignored. Every tag valid bit and good flag is cleared in
 cycle t + 81, and the first marker from cycle t + 81 on locks the timer
 again, as in 4.1. A resync while unlocked only starts the drain, and a
 resync during a drain starts it again, with t the cycle of the later write.
@@ -302,7 +305,7 @@ Marker off phase, closing an orbit     ORBIT_ERROR_COUNT; no other effect
 that is not a multiple of 4 or
 shorter than 8 crossings, or while
 another marker is pending
-Tree table access or TREE_COUNT       PSLVERR, no effect; a read returns zero (8.5)
+Tree table access or TREE_COUNT        PSLVERR, no effect; a read returns zero (8.5)
 write while the table is not idle
 TREE_COUNT above 14 x E, ETA_OFFSET    PSLVERR, no effect
 above 114
@@ -429,18 +432,20 @@ signed 24-bit values.
 ----------
 
 Registers are 32 bits wide at word-aligned byte addresses. ``apb_paddr``
-bits [1:0] are ignored. An access has one wait state: the first access
-cycle has ``apb_pready`` low and the second has it high. A read of the tree
-table has three wait states, because the table address is registered before
-the table is read. A write updates the register at the end of the
-cycle in which ``apb_pready`` is high, with byte lanes selected by
+bits [1:0] are ignored. An access has one wait state: the first access cycle
+has ``apb_pready`` low and the second has it high. A read of a mapped tree
+table word has three wait states, whether it is refused or not, because the
+table address is registered before the table is read. A read of an unmapped
+address in the table range has one. A write updates the register at the end
+of the cycle in which ``apb_pready`` is high, with byte lanes selected by
 ``apb_pstrb``. A tree table write updates its word at the same clock edge,
 but ignores ``apb_pstrb`` and always writes the whole word. A read returns
-the value the register had in the first access cycle. ``apb_pslverr`` is
-set with ``apb_pready`` for an address outside the map, for a write to a
+the value the register had in the first access cycle. ``apb_pslverr`` is set
+with ``apb_pready`` for an address outside the map, for a write to a
 read-only register and for the refused accesses of 5.3, and such an access
-has no effect. A refused or unmapped read returns zero. ``apb_pprot`` is
-ignored.
+has no effect. The range check takes the field as it would be after the byte
+strobes, and bits above the field are ignored. A refused or unmapped read
+returns zero. ``apb_pprot`` is ignored.
 
 8.2 Register map
 ----------------
@@ -597,8 +602,8 @@ RESYNC and a marker in one cycle                  The marker is dropped if its c
                                                   after the cycle of the resync write
 Two markers pending                               The second is an orbit error
 Access while ``rst_n`` is low                     ``apb_pready`` is low; the access does not complete
-Access starting in the first cycle after reset    Completes once the synchronized reset is released,
-                                                  with extra wait states
+Access starting in the first cycle after reset    Completes as an access whose first access cycle is the
+                                                  first cycle after the block leaves reset (10)
 ================================================  ========================================================
 
 9 Decision Beat and Latency
