@@ -298,11 +298,15 @@ of the following hold:
 * no earlier accepted marker is still waiting for its crossing to start;
 * no resync is in progress.
 
-An accepted marker makes its crossing bunch counter 0 with the orbit-start
-flag. Any other marker while locked, or while a lock is pending, is an
-orbit error, recorded two cycles after the marker in ORBIT_ERROR_COUNT and
-otherwise ignored. An orbit must be a multiple of 4 crossings long, because
-the buffer slot of a crossing is its bunch counter modulo 4.
+A marker in the start cycle of an earlier accepted marker's crossing finds
+that marker no longer pending. An accepted marker makes its crossing bunch
+counter 0 with the orbit-start flag. Any other marker while locked, or
+while a lock is pending, is an orbit error, recorded two cycles after the
+marker in ORBIT_ERROR_COUNT and otherwise ignored. An orbit must be a
+multiple of 4 crossings long, because the buffer slot of a crossing is its
+bunch counter modulo 4. Orbits of at least 20 crossings are supported at
+every alignment delay, because an accepted marker's crossing then always
+starts before the next marker.
 
 4.3 Reading a crossing
 ----------------------
@@ -367,7 +371,8 @@ Writing 1 to CONTROL.RESYNC starts a resync. If the write completes in
 cycle t, no crossing starts after cycle t. Crossings that started at or
 before cycle t run to completion and emit their frames. A marker whose
 crossing 0 would start after cycle t is dropped with no apply and no orbit
-error, and so is a marker in cycle t itself. The timer is unlocked from
+error, and so is a marker in cycle t itself. A marker before cycle t that
+is not accepted is still an orbit error. The timer is unlocked from
 cycle t + 1 and draining from cycle t + 1 to cycle t + 80. Markers in those
 cycles are ignored. Every tag valid bit and good flag of both kinds is
 cleared in cycle t + 81, and the first marker from cycle t + 81 on locks
@@ -753,8 +758,8 @@ RESYNC and a marker in one cycle                  The marker is dropped if its c
                                                   after the cycle of the resync write
 Two markers pending                               The second is an orbit error
 Access while ``rst_n`` is low                     ``apb_pready`` is low; the access does not complete
-Access starting in the first cycle after reset    Completes once the synchronized reset is released,
-                                                  with extra wait states
+Access starting in the first cycle after reset    Completes as an access whose first access cycle is the
+                                                  first cycle after the block leaves reset (10)
 ================================================  ========================================================
 
 9 Latency
