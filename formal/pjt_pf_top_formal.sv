@@ -110,7 +110,7 @@ module pjt_pf_top_formal
 
   assign apb_legal = (apb_psel || !apb_penable) &&
       (apb_hold_q ? (apb_psel && apb_penable && apb_pwrite == apb_write_q &&
-                     apb_paddr == apb_addr_q && apb_pwdata == apb_wdata_q &&
+                     apb_paddr == apb_addr_q && (!apb_write_q || apb_pwdata == apb_wdata_q) &&
                      apb_pstrb == apb_strb_q) :
                     !apb_penable);
 
