@@ -170,6 +170,7 @@ COUNTER_CLEAR meeting a counter increment      test_top_cover_timing.test_counte
 Sticky flag cleared                            test_top_cover.test_sticky_clear                      cov_sticky_clear
 Sticky flag set in the cycle of its clear      test_top_cover.test_sticky_set_meets_clear            cov_sticky_set_meets_clear
 One wait state on every register kind          test_top_registers.test_wait_states_every_kind        none
+Reads with PWDATA changing in every cycle      test_top_registers.test_read_pwdata_changes           none
 Byte strobes on every writable kind            test_top_registers.test_byte_strobes_every_kind       none
 Clears and reads meeting each record kind      test_top_registers.test_counter_meetings              none
 Access in reset and in the two cycles after    test_top_registers.test_access_around_reset           none
@@ -403,12 +404,14 @@ Shadow write in and before the apply cycle   test_bdt_config.test_shadow_apply_e
 COUNTER_CLEAR meeting a counter increment    test_bdt_cover.test_register_meetings               cov_counter_clear_meets_increment
 Sticky flag set in the cycle of its clear    test_bdt_cover.test_register_meetings               cov_sticky_set_meets_clear
 Wait states of every kind and table reads    test_bdt_registers.test_wait_states_every_kind      none
+Reads and table reads with changing PWDATA   test_bdt_registers.test_read_pwdata_changes         none
 Byte strobes on every writable kind          test_bdt_registers.test_byte_strobes_every_kind     none
 Clears and reads meeting each record kind    test_bdt_registers.test_counter_meetings            none
 Access in the first two cycles after reset   test_bdt_registers.test_access_after_reset_edges    none
 Access in reset and right after it           test_bdt_reset.test_access_during_reset             none
                                              test_bdt_reset.test_access_first_cycle_after_reset
 Table write completing just before reset     test_bdt_reset.test_reset_after_table_write         none
+Reset in a table write's completion cycle    pjt_bdt_gate_table_reset_tb (gate level)            none
 ===========================================  ==================================================  =================================
 
 5.8 Decision Beat
@@ -635,6 +638,7 @@ Sticky flag set in the cycle of its clear    test_pf_registers.test_clears_meeti
 Shadow write completing in an apply cycle    test_pf_registers.test_shadow_apply_and_hold         cov_write_at_apply
 Orbit error at full-scale ORBIT_ERROR_COUNT  test_pf_saturation.test_orbit_error_count_saturates  cov_counter_saturated
 One wait state on every register kind        test_pf_registers.test_wait_states_every_kind        none
+Reads with PWDATA changing in every cycle    test_pf_registers.test_read_pwdata_changes           none
 W1C and CONTROL byte strobes                 test_pf_registers.test_strobes_sticky_and_control    none
 Clears and reads meeting each record kind    test_pf_registers.test_counter_meetings              none
 Access in the first two cycles after reset   test_pf_registers.test_access_after_reset_edges      none
