@@ -1,10 +1,9 @@
 # =============================================================================
 # common.py : helpers shared by the classifier top-level tests
 # =============================================================================
-from cocotb.triggers import Event
-
+from pjt_apb_pins import start_requester
 from pjt_bdt_tb import Scenario, beat_fields, input_frames, sizes
-from pjt_bdt_tb.agents import Timebase, resolve
+from pjt_bdt_tb.agents import Timebase
 from pjt_bdt_tb.stimulus import CROSSING, RESET_CYCLES, RESET_START, estimate_features
 
 # Cycles searched after a crossing start for its decision beat
@@ -287,111 +286,11 @@ def no_beats_between(first, last):
 # -----------------------------------------------------------------------------
 # Pin-level APB requester
 # -----------------------------------------------------------------------------
-class Transfer:
-    """One APB transfer, with PWDATA of a read given per cycle of the transfer."""
-
-    def __init__(self, write, addr, data=0, strb=0xF, read_pwdata=None, label=""):
-        self.write = write
-        self.addr = addr
-        self.data = data
-        self.strb = strb
-        self.read_pwdata = read_pwdata
-        self.label = label or f"{'write' if write else 'read'} {addr:#06x}"
-        self.setup = None
-        self.ready = None
-        self.prdata = None
-        self.pslverr = None
-        self.unknown = False
-        self.pwdata_seen = []
-        self.done = Event()
-
-    def pwdata(self, index):
-        """PWDATA in cycle index of the transfer, 0 being the setup cycle."""
-        if self.write:
-            return self.data
-        return self.read_pwdata(index) if self.read_pwdata else 0
-
-    @property
-    def waits(self):
-        return None if self.ready is None else self.ready - self.setup - 1
-
-
-class PinRequester:
-    """APB requester that sets every bus pin itself, cycle by cycle, from the timebase hooks."""
-
-    def __init__(self, dut, timebase, limit=64):
-        self.dut = dut
-        self.limit = limit
-        self.pending = []
-        self.active = None
-        timebase.drive_hooks.append(self.drive)
-        timebase.sample_hooks.append(self.sample)
-
-    async def run(self, transfer):
-        self.pending.append(transfer)
-        await transfer.done.wait()
-        if transfer.ready is None:
-            raise AssertionError(f"{transfer.label}: set up in cycle {transfer.setup}, apb_pready still low "
-                                 f"{self.limit} cycles later")
-        return transfer
-
-    def drive(self, cycle):
-        dut = self.dut
-        if self.active is None and self.pending:
-            self.active = self.pending.pop(0)
-            self.active.setup = cycle
-        transfer = self.active
-        if transfer is None:
-            dut.apb_psel.value = 0
-            dut.apb_penable.value = 0
-            dut.apb_pwrite.value = 0
-            dut.apb_paddr.value = 0
-            dut.apb_pwdata.value = 0
-            dut.apb_pstrb.value = 0
-            dut.apb_pprot.value = 0
-            return
-        index = cycle - transfer.setup
-        dut.apb_psel.value = 1
-        dut.apb_penable.value = int(index > 0)
-        dut.apb_pwrite.value = int(transfer.write)
-        dut.apb_paddr.value = transfer.addr
-        dut.apb_pwdata.value = transfer.pwdata(index)
-        dut.apb_pstrb.value = transfer.strb if transfer.write else 0
-        dut.apb_pprot.value = 0
-
-    def sample(self, cycle):
-        transfer = self.active
-        if transfer is None:
-            return
-        transfer.pwdata_seen.append(resolve(self.dut.apb_pwdata)[0])
-        if cycle == transfer.setup:
-            return
-        ready, _ = resolve(self.dut.apb_pready)
-        if ready:
-            transfer.ready = cycle
-            transfer.prdata, data_unknown = resolve(self.dut.apb_prdata)
-            transfer.pslverr, error_unknown = resolve(self.dut.apb_pslverr)
-            transfer.unknown = data_unknown or error_unknown
-        elif cycle - transfer.setup < self.limit:
-            return
-        self.active = None
-        transfer.done.set()
-
-
 def start_pins(dut):
     """Clock and reset of the top with idle inputs, for a test that drives the bus itself."""
-    for name in ("in_valid", "in_data", "orbit_marker", "apb_psel", "apb_penable", "apb_pwrite", "apb_paddr",
-                 "apb_pwdata", "apb_pstrb", "apb_pprot"):
-        getattr(dut, name).value = 0
-
-    # Reset is asserted before the first edge, as in the scenario runs
     dut.rst_n.value = 0
     timebase = Timebase(dut)
-
-    def reset(cycle):
-        dut.rst_n.value = int(not RESET_START <= cycle < RESET_START + RESET_CYCLES)
-
-    timebase.drive_hooks.append(reset)
-    bus = PinRequester(dut, timebase)
+    bus = start_requester(dut, timebase, ("in_valid", "in_data", "orbit_marker"),
+                          lambda cycle: RESET_START <= cycle < RESET_START + RESET_CYCLES)
     timebase.start()
     return timebase, bus

@@ -3,7 +3,8 @@
 # =============================================================================
 import cocotb
 
-from common import Transfer, beat_of, expect_bad, expect_final, scenario, start_pins
+from common import beat_of, expect_bad, expect_final, scenario, start_pins
+from pjt_apb_pins import read_with_changing_pwdata
 from pjt_bdt_tb import run_scenario, sizes
 from pjt_bdt_tb.agents import cycle_watchdog
 from pjt_bdt_tb.stimulus import (ALIGN_COUNT, ALIGN_DELAY, ALIGN_STICKY, APPLY_HOLD, BIAS, BLOCK_ID, BLOCK_VERSION,
@@ -573,35 +574,11 @@ async def test_access_after_reset_edges(dut):
     await run_scenario(dut, run)
 
 
+
 # -----------------------------------------------------------------------------
 # Reads whose PWDATA changes within the transfer
 # -----------------------------------------------------------------------------
-READ_PWDATA = (0x12345678, 0x9ABCDEF0)
 FIRST_ACCESS = 20
-
-
-def changing_pwdata(index):
-    """PWDATA of a read, new in every cycle of the transfer."""
-    if index < len(READ_PWDATA):
-        return READ_PWDATA[index]
-    return (0x0F1E2D3C * index) & 0xFFFFFFFF
-
-
-def response_errors(transfer, slverr, data, waits=1):
-    errors = []
-    seen = transfer.pwdata_seen
-    if transfer.read_pwdata and len(set(seen)) != len(seen):
-        shown = " ".join(f"{value:#x}" for value in seen)
-        errors.append(f"stimulus: {transfer.label} held PWDATA from one cycle to the next, {shown}")
-    if transfer.waits != waits:
-        errors.append(f"{transfer.label}: {transfer.waits} wait states, expected {waits}")
-    if transfer.unknown:
-        errors.append(f"{transfer.label}: unknown bits on apb_prdata or apb_pslverr")
-    if transfer.pslverr != slverr:
-        errors.append(f"{transfer.label}: PSLVERR {transfer.pslverr}, expected {slverr}")
-    if data is not None and transfer.prdata != data:
-        errors.append(f"{transfer.label}: read {transfer.prdata:#010x}, expected {data:#010x}")
-    return errors
 
 
 @cocotb.test()
@@ -612,31 +589,14 @@ async def test_read_pwdata_changes(dut):
     await timebase.sampled(FIRST_ACCESS)
     node = tree_address(0, 0)
     leaf = tree_address(ROWS * engines - 1, 31)
-    errors = []
 
-    # Ordinary writes, the table idle from reset
+    # The table is idle from reset, so its words can be written and read
     written = {ALIGN_DELAY: 0xA5, HT_THRESHOLD: 0x1ABC, TREE_COUNT: 5, node: 0x0013A5C3, leaf: 0xFFFF8001}
-    for addr, value in written.items():
-        transfer = await bus.run(Transfer(True, addr, value, label=f"write {addr:#06x}"))
-        errors += response_errors(transfer, 0, None)
     expected = {ID: (BLOCK_ID, 1), ALIGN_DELAY: (0xA5, 1), HT_THRESHOLD: (0x1ABC, 1), STATUS: (TABLE_IDLE, 1),
                 TREE_COUNT: (5, 1), FRAMING_STICKY: (0, 1), CROSSING_COUNT: (0, 1),
                 FRAMING_COUNT + 4 * (inputs - 1): (0, 1), node: (0x0013A5C3, TABLE_READ_WAITS),
                 leaf: (0x8001, TABLE_READ_WAITS)}
-
-    # Reads with PWDATA new in every cycle
-    for addr, (value, waits) in expected.items():
-        transfer = await bus.run(Transfer(False, addr, read_pwdata=changing_pwdata,
-                                          label=f"read {addr:#06x} with changing PWDATA"))
-        errors += response_errors(transfer, 0, value, waits)
-    transfer = await bus.run(Transfer(False, 0x000C, read_pwdata=changing_pwdata,
-                                      label="read of unmapped 0x000c with changing PWDATA"))
-    errors += response_errors(transfer, 1, 0)
-
-    # Ordinary read-back for side effects
-    for addr, (value, waits) in expected.items():
-        transfer = await bus.run(Transfer(False, addr, label=f"read-back of {addr:#06x}"))
-        errors += response_errors(transfer, 0, value, waits)
+    errors = await read_with_changing_pwdata(bus, written, expected, 0x000C)
     watchdog.cancel()
     if errors:
         raise AssertionError(f"{len(errors)} mismatches\n" + "\n".join(errors))

@@ -3,8 +3,8 @@
 # =============================================================================
 import cocotb
 
-from common import (Transfer, check_final, check_latency, expect_empty, expect_headers, expect_responses, scenario,
-                    start_pins)
+from common import check_final, check_latency, expect_empty, expect_headers, expect_responses, scenario, start_pins
+from pjt_apb_pins import read_with_changing_pwdata
 from pjt_pf_tb import CALO, TRACK, run_scenario, sizes
 from pjt_pf_tb.agents import cycle_watchdog
 from pjt_pf_tb.stimulus import (ALIGN_DELAY, ALIGN_STICKY, ALPHA_OFFSET, APPLY_HOLD, BLOCK_ID, BLOCK_VERSION, CALO_ALIGN_COUNT,
@@ -484,35 +484,11 @@ async def test_access_after_reset_edges(dut):
     await run_scenario(dut, run)
 
 
+
 # -----------------------------------------------------------------------------
 # Reads whose PWDATA changes within the transfer
 # -----------------------------------------------------------------------------
-READ_PWDATA = (0x12345678, 0x9ABCDEF0)
 FIRST_ACCESS = 20
-
-
-def changing_pwdata(index):
-    """PWDATA of a read, new in every cycle of the transfer."""
-    if index < len(READ_PWDATA):
-        return READ_PWDATA[index]
-    return (0x0F1E2D3C * index) & 0xFFFFFFFF
-
-
-def response_errors(transfer, slverr, data):
-    errors = []
-    seen = transfer.pwdata_seen
-    if transfer.read_pwdata and len(set(seen)) != len(seen):
-        shown = " ".join(f"{value:#x}" for value in seen)
-        errors.append(f"stimulus: {transfer.label} held PWDATA from one cycle to the next, {shown}")
-    if transfer.waits != 1:
-        errors.append(f"{transfer.label}: {transfer.waits} wait states, expected 1")
-    if transfer.unknown:
-        errors.append(f"{transfer.label}: unknown bits on apb_prdata or apb_pslverr")
-    if transfer.pslverr != slverr:
-        errors.append(f"{transfer.label}: PSLVERR {transfer.pslverr}, expected {slverr}")
-    if data is not None and transfer.prdata != data:
-        errors.append(f"{transfer.label}: read {transfer.prdata:#010x}, expected {data:#010x}")
-    return errors
 
 
 @cocotb.test()
@@ -523,29 +499,11 @@ async def test_read_pwdata_changes(dut):
     watchdog = cocotb.start_soon(cycle_watchdog(timebase, 2000, "read_pwdata_changes"))
     await timebase.sampled(FIRST_ACCESS)
     last_weight = WEIGHT + 4 * (WEIGHTS - 1)
-    errors = []
-
-    # Ordinary writes of the values to read
     written = {ALIGN_DELAY: 0x5A, PT_MIN: 0x0ABC, last_weight: 0xFF}
-    for addr, value in written.items():
-        transfer = await bus.run(Transfer(True, addr, value, label=f"write {addr:#05x}"))
-        errors += response_errors(transfer, 0, None)
     expected = {ID: BLOCK_ID, ALIGN_DELAY: 0x5A, PT_MIN: 0x0ABC, DR2_LINK: 64, last_weight: 0xFF, STATUS: 0,
                 CRC_STICKY: 0, CROSSING_COUNT: 0, TRACK_CRC_COUNT + 4 * (num_track - 1): 0}
-
-    # Reads with PWDATA new in every cycle
-    for addr, value in expected.items():
-        transfer = await bus.run(Transfer(False, addr, read_pwdata=changing_pwdata,
-                                          label=f"read {addr:#05x} with changing PWDATA"))
-        errors += response_errors(transfer, 0, value)
-    transfer = await bus.run(Transfer(False, UNMAPPED[0], read_pwdata=changing_pwdata,
-                                      label=f"read of unmapped {UNMAPPED[0]:#05x} with changing PWDATA"))
-    errors += response_errors(transfer, 1, 0)
-
-    # Ordinary read-back for side effects
-    for addr, value in expected.items():
-        transfer = await bus.run(Transfer(False, addr, label=f"read-back of {addr:#05x}"))
-        errors += response_errors(transfer, 0, value)
+    errors = await read_with_changing_pwdata(bus, written, {addr: (value, 1) for addr, value in expected.items()},
+                                             UNMAPPED[0])
     watchdog.cancel()
     if errors:
         raise AssertionError(f"{len(errors)} mismatches\n" + "\n".join(errors))

@@ -4,8 +4,9 @@
 import os
 
 import numpy as np
-from cocotb.triggers import Event, Timer
+from cocotb.triggers import Timer
 
+from pjt_apb_pins import start_requester
 from pjt_tb import MapMaker, Scenario
 from pjt_tb.agents import Timebase
 from pjt_tb.scoreboard import header_fields
@@ -143,114 +144,14 @@ def completed(op):
 # -----------------------------------------------------------------------------
 # Pin-level APB requester
 # -----------------------------------------------------------------------------
-class Transfer:
-    """One APB transfer, with PWDATA of a read given per cycle of the transfer."""
-
-    def __init__(self, write, addr, data=0, strobe=0xF, read_pwdata=None, label=""):
-        self.write = write
-        self.addr = addr
-        self.data = data
-        self.strobe = strobe
-        self.read_pwdata = read_pwdata
-        self.label = label or f"{'write' if write else 'read'} {addr:#05x}"
-        self.setup = None
-        self.ready = None
-        self.prdata = None
-        self.pslverr = None
-        self.unknown = False
-        self.pwdata_seen = []
-        self.done = Event()
-
-    def pwdata(self, index):
-        """PWDATA in cycle index of the transfer, 0 being the setup cycle."""
-        if self.write:
-            return self.data
-        return self.read_pwdata(index) if self.read_pwdata else 0
-
-    @property
-    def waits(self):
-        return None if self.ready is None else self.ready - self.setup - 1
-
-
-class PinRequester:
-    """APB requester that sets every bus pin itself, cycle by cycle, from the timebase hooks."""
-
-    def __init__(self, dut, timebase, limit=64):
-        self.dut = dut
-        self.limit = limit
-        self.pending = []
-        self.active = None
-        timebase.drive_hooks.append(self.drive)
-        timebase.sample_hooks.append(self.sample)
-
-    async def run(self, transfer):
-        self.pending.append(transfer)
-        await transfer.done.wait()
-        if transfer.ready is None:
-            raise AssertionError(f"{transfer.label}: set up in cycle {transfer.setup}, apb_pready still low "
-                                 f"{self.limit} cycles later")
-        return transfer
-
-    def drive(self, cycle):
-        dut = self.dut
-        if self.active is None and self.pending:
-            self.active = self.pending.pop(0)
-            self.active.setup = cycle
-        transfer = self.active
-        if transfer is None:
-            dut.apb_psel.value = 0
-            dut.apb_penable.value = 0
-            dut.apb_pwrite.value = 0
-            dut.apb_paddr.value = 0
-            dut.apb_pwdata.value = 0
-            dut.apb_pstrb.value = 0
-            dut.apb_pprot.value = 0
-            return
-        index = cycle - transfer.setup
-        dut.apb_psel.value = 1
-        dut.apb_penable.value = int(index > 0)
-        dut.apb_pwrite.value = int(transfer.write)
-        dut.apb_paddr.value = transfer.addr
-        dut.apb_pwdata.value = transfer.pwdata(index)
-        dut.apb_pstrb.value = transfer.strobe if transfer.write else 0
-        dut.apb_pprot.value = 0
-
-    def sample(self, cycle):
-        transfer = self.active
-        if transfer is None:
-            return
-        transfer.pwdata_seen.append(int(self.dut.apb_pwdata.value))
-        if cycle == transfer.setup:
-            return
-        if str(self.dut.apb_pready.value) == "1":
-            data = str(self.dut.apb_prdata.value)
-            error = str(self.dut.apb_pslverr.value)
-            transfer.ready = cycle
-            transfer.unknown = bool(set(data + error) - {"0", "1"})
-            transfer.prdata = int(data.lower().replace("x", "0").replace("z", "0"), 2)
-            transfer.pslverr = int(error == "1")
-        elif cycle - transfer.setup < self.limit:
-            return
-        self.active = None
-        transfer.done.set()
-
-
 async def start_pins(dut):
     """Clock and reset of the top with idle links, for a test that drives the bus itself."""
-    for name in ("link_valid", "link_data", "orbit_marker", "apb_psel", "apb_penable", "apb_pwrite", "apb_paddr",
-                 "apb_pwdata", "apb_pstrb", "apb_pprot"):
-        getattr(dut, name).value = 0
-
     # Falling reset edge before the first clock edge, as in the scenario runs
     dut.rst_n.value = 1
     await Timer(1, "ps")
     dut.rst_n.value = 0
     timebase = Timebase(dut)
-
-    def reset(cycle):
-        dut.rst_n.value = int(cycle >= RESET_CYCLES)
-
-    timebase.drive_hooks.append(reset)
-    bus = PinRequester(dut, timebase)
+    bus = start_requester(dut, timebase, ("link_valid", "link_data", "orbit_marker"),
+                          lambda cycle: cycle < RESET_CYCLES)
     await timebase.start()
     return timebase, bus

@@ -5,7 +5,8 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, Timer
 
-from common import Transfer, completed, counters_at, expect_headers, quiet, start_pins, tag_build, with_shower
+from common import completed, counters_at, expect_headers, quiet, start_pins, tag_build, with_shower
+from pjt_apb_pins import read_with_changing_pwdata
 from pjt_model import cluster, network_score, patches
 from pjt_tb import Scenario, run_scenario
 from pjt_tb.env import cycle_watchdog
@@ -1158,35 +1159,11 @@ def expect_final_orbit_errors(value):
     return check
 
 
+
 # -----------------------------------------------------------------------------
 # Reads whose PWDATA changes within the transfer
 # -----------------------------------------------------------------------------
-READ_PWDATA = (0x12345678, 0x9ABCDEF0)
 FIRST_ACCESS = 20
-
-
-def changing_pwdata(index):
-    """PWDATA of a read, new in every cycle of the transfer."""
-    if index < len(READ_PWDATA):
-        return READ_PWDATA[index]
-    return (0x0F1E2D3C * index) & 0xFFFFFFFF
-
-
-def response_errors(transfer, slverr, data, waits=1):
-    errors = []
-    seen = transfer.pwdata_seen
-    if transfer.read_pwdata and len(set(seen)) != len(seen):
-        shown = " ".join(f"{value:#x}" for value in seen)
-        errors.append(f"stimulus: {transfer.label} held PWDATA from one cycle to the next, {shown}")
-    if transfer.waits != waits:
-        errors.append(f"{transfer.label}: {transfer.waits} wait states, expected {waits}")
-    if transfer.unknown:
-        errors.append(f"{transfer.label}: unknown bits on apb_prdata or apb_pslverr")
-    if transfer.pslverr != slverr:
-        errors.append(f"{transfer.label}: PSLVERR {transfer.pslverr}, expected {slverr}")
-    if data is not None and transfer.prdata != data:
-        errors.append(f"{transfer.label}: read {transfer.prdata:#010x}, expected {data:#010x}")
-    return errors
 
 
 @cocotb.test()
@@ -1196,29 +1173,11 @@ async def test_read_pwdata_changes(dut):
     watchdog = cocotb.start_soon(cycle_watchdog(dut, 2000))
     await timebase.at_sample(FIRST_ACCESS)
     last_weight = TAG_WEIGHT + 4 * (WEIGHT_WORDS - 1)
-    errors = []
-
-    # Ordinary writes of the values to read
     written = {ALIGN_DELAY: 0x2A, SEED_THRESHOLD: 0x11F, CONTROL: APPLY_HOLD, last_weight: 0x80FF7F01}
-    for offset, value in written.items():
-        transfer = await bus.run(Transfer(True, offset, value, label=f"write {name_of(offset)}"))
-        errors += response_errors(transfer, 0, None)
     expected = {ID: 0x504A5450, ALIGN_DELAY: 0x2A, SEED_THRESHOLD: 0x11F, CONTROL: APPLY_HOLD, CRC_STICKY: 0,
                 CROSSING_COUNT: 0, CRC_COUNT + 4 * (LINKS - 1): 0, last_weight: 0x80FF7F01 if tag else 0}
-
-    # Reads with PWDATA new in every cycle
-    for offset, value in expected.items():
-        transfer = await bus.run(Transfer(False, offset, read_pwdata=changing_pwdata,
-                                          label=f"read {name_of(offset)} with changing PWDATA"))
-        errors += response_errors(transfer, 0, value)
-    transfer = await bus.run(Transfer(False, UNMAPPED[5], read_pwdata=changing_pwdata,
-                                      label=f"read of unmapped {UNMAPPED[5]:#05x} with changing PWDATA"))
-    errors += response_errors(transfer, 1, None)
-
-    # Ordinary read-back for side effects
-    for offset, value in expected.items():
-        transfer = await bus.run(Transfer(False, offset, label=f"read-back of {name_of(offset)}"))
-        errors += response_errors(transfer, 0, value)
+    errors = await read_with_changing_pwdata(bus, written, {offset: (value, 1) for offset, value in expected.items()},
+                                             UNMAPPED[5], name_of)
     watchdog.cancel()
     if errors:
         raise AssertionError(f"{len(errors)} mismatches\n" + "\n".join(errors))
