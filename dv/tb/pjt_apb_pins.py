@@ -3,18 +3,10 @@
 # =============================================================================
 from cocotb.triggers import Event
 
+from pjt_bdt_tb.agents import resolve
+
 APB_PINS = ("apb_psel", "apb_penable", "apb_pwrite", "apb_paddr", "apb_pwdata", "apb_pstrb", "apb_pprot")
 READ_PWDATA = (0x12345678, 0x9ABCDEF0)
-
-
-def resolve(handle):
-    """Pin value as an integer, and whether it held X or Z."""
-    value = handle.value
-    try:
-        return int(value), False
-    except (ValueError, TypeError):
-        text = str(value).lower()
-        return int(text.replace("x", "0").replace("z", "0"), 2), True
 
 
 def changing_pwdata(index):
