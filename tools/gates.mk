@@ -109,6 +109,49 @@ gate-reset-x-bdt: venv
 	$(call run_sv_tb,pjt_bdt_gate_reset_tb,$(BDT_GATE_FILES) $(BDT_GATE_RESET_TB),$(BDT_GATE_PARAMS),$(BUILD)/gate_reset_x/bdt_$(BDT_GATE_SIZE),$(SEED))
 
 # ------------------------------------------------------------------------------
+# Classifier tree table through a reset, on the routed register file
+# ------------------------------------------------------------------------------
+BDT_TABLE_LAYOUT    = pjt_bdt_regs_p8e8
+BDT_TABLE_FROM     ?= $(PNR_BUILD)
+BDT_TABLE_CORNER   ?= slow
+BDT_TABLE_RESULTS   = $(BDT_TABLE_FROM)/$(BDT_TABLE_LAYOUT)/results/asap7/$(strip $(PNR_TOP_$(BDT_TABLE_LAYOUT)))/base
+BDT_TABLE_BUILD     = $(BUILD)/gate_reset_table/$(BDT_TABLE_CORNER)
+BDT_TABLE_SDF       = $(BDT_TABLE_BUILD)/6_final.sdf
+BDT_TABLE_TB        = dv/tests/gates/pjt_bdt_gate_table_reset_tb.sv
+BDT_TABLE_RTL       = rtl/pjt_pkg.sv rtl/pjt_bdt_pkg.sv rtl/pjt_ram.sv rtl/pjt_bdt_engine.sv
+BDT_TABLE_LIBS_slow = $(SYNTH_LIBS)
+BDT_TABLE_LIBS_fast = $(subst _SS_,_FF_,$(SYNTH_LIBS))
+BDT_TABLE_MTM_slow  = max
+BDT_TABLE_MTM_fast  = min
+
+# The cell models keep their specify blocks, which take the delays and checks
+# of the SDF, and a violated check makes its flop unknown.
+BDT_TABLE_OPTIONS   = --timescale-override 1ns/1ps -tchk_xgen \
+                      -sdf $(BDT_TABLE_MTM_$(BDT_TABLE_CORNER)):pjt_bdt_gate_table_reset_tb.u_regs=$(BDT_TABLE_SDF) \
+                      -tchk_report $(BDT_TABLE_BUILD)/timing_checks.tsv
+BDT_TABLE_FILES     = $(GATE_MODELS) $(BDT_TABLE_RTL) $(BDT_TABLE_RESULTS)/6_final.v $(BDT_TABLE_TB) \
+                      $(BDT_TABLE_OPTIONS)
+
+.PHONY: gate-reset-table-bdt
+
+# The router writes the SDF from the final database, the SDC and the
+# extracted parasitics of the layout.
+gate-reset-table-bdt: venv
+	$(if $(BDT_TABLE_LIBS_$(BDT_TABLE_CORNER)),,$(error corner $(BDT_TABLE_CORNER) is not slow or fast))
+	@for file in 6_final.v 6_final.odb 6_final.sdc 6_final.spef; do \
+	  test -f $(BDT_TABLE_RESULTS)/$$file || { echo "no $(BDT_TABLE_RESULTS)/$$file: run make pnr-layout-$(BDT_TABLE_LAYOUT)"; exit 1; }; \
+	done
+	@command -v $(PNR_EXE) >/dev/null || { echo "router $(PNR_EXE) not found"; exit 1; }
+	@mkdir -p $(BDT_TABLE_BUILD)
+	@rm -f $(BDT_TABLE_SDF)
+	SDF_LIBS="$(BDT_TABLE_LIBS_$(BDT_TABLE_CORNER))" SDF_DB=$(BDT_TABLE_RESULTS)/6_final.odb \
+	  SDF_SDC=$(BDT_TABLE_RESULTS)/6_final.sdc SDF_SPEF=$(BDT_TABLE_RESULTS)/6_final.spef \
+	  SDF_OUT=$(BDT_TABLE_SDF) $(PNR_EXE) -exit tools/gate_sdf.tcl > $(BDT_TABLE_BUILD)/sdf.log 2>&1 \
+	  || { tail -20 $(BDT_TABLE_BUILD)/sdf.log; exit 1; }
+	@test -s $(BDT_TABLE_SDF) || { echo "no SDF in $(BDT_TABLE_SDF): see $(BDT_TABLE_BUILD)/sdf.log"; exit 1; }
+	$(call run_sv_tb,pjt_bdt_gate_table_reset_tb,$(BDT_TABLE_FILES),,$(BDT_TABLE_BUILD),$(SEED))
+
+# ------------------------------------------------------------------------------
 # Gate-level simulation of the synthesized correlator
 # ------------------------------------------------------------------------------
 PF_GATE_SIZE     ?= default
