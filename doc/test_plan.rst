@@ -411,6 +411,7 @@ Access in the first two cycles after reset   test_bdt_registers.test_access_afte
 Access in reset and right after it           test_bdt_reset.test_access_during_reset             none
                                              test_bdt_reset.test_access_first_cycle_after_reset
 Table write completing just before reset     test_bdt_reset.test_reset_after_table_write         none
+Reset in a table write's completion cycle    pjt_bdt_gate_table_reset_tb (gate level)            none
 ===========================================  ==================================================  =================================
 
 5.8 Decision Beat
