@@ -495,10 +495,13 @@ their resolution are listed in the following table.
        c + 2 clears that flop, so the completed write is lost although the
        table is not reset.
      - minor
-     - The table address, data and a tree write flag are registered in the
-       first access cycle, and the write goes out in the completion cycle
-       (classifier interface 8.1).
-     - ``test_bdt_reset.test_reset_after_table_write``
+     - The table address and data are registered in the first access
+       cycle, and the write goes out in the completion cycle with the write
+       decode of the port's registered word as its enable (classifier
+       interface 8.1). The address and data have no reset, so a reset in
+       the completion cycle can only drop the write (8.4).
+     - ``test_bdt_reset.test_reset_after_table_write``, and
+       ``make gate-reset-table-bdt`` on the routed register file
    * - S2
      - In the cluster build a TAG_WEIGHT write around an apply would be
        held or cut, and with no tagger to end the hold window every later
