@@ -242,19 +242,20 @@ input. The number of inputs (`NUM_INPUTS`, 2 to 8, default 4) and of tree
 engines (`NUM_ENGINES`, 1 to 8, default 4) are parameters, and the ensemble
 holds up to 14 trees per engine.
 
-This is release 1.1 of the classifier (VERSION register 0x00010001). Every
+This is release 1.2 of the classifier (VERSION register 0x00010002). Every
 feature of its specification is built and tested at its top level, and no
 data corruption or hang is known. The checks that did not pass and the
 limits of the proofs are listed under its known issues below.
 
-Release 1.1 takes the register file's APB access control from the shared
+The register file takes its APB access control from the shared
 `pjt_apb_port`, with a tree table read as a late read of two more cycles,
 its sticky flags and counters from the shared `pjt_error_log` and
 `pjt_counter`, and the input unit's crossing timer and drain flush from the
-shared `pjt_input_timer`. A tree table write now updates its word at the
-end of its completion cycle, as the specification gives for every register.
-In 1.0 it landed one cycle later, so a reset in that cycle lost the write.
-Nothing else changes at the ports.
+shared `pjt_input_timer`. A tree table write updates its word at the end of
+its completion cycle. Release 1.2 keeps the table write's address and data
+out of the reset, so a reset in that cycle can only drop the write and
+never moves it to another word (specification 8.4). Nothing else changes
+at the ports.
 
 ```
  in_valid/in_data ──► pjt_bdt_input ──► pjt_bdt_merge ──► pjt_bdt_feature ──► pjt_bdt_engine x E ──► pjt_bdt_score ──► pjt_bdt_out ──► out_valid
@@ -304,12 +305,13 @@ engines.
 | Trained ensemble of 56 trees on 420 held-apart events | 420 of 420 beats equal to the offline quantized ensemble, at (4, 4) and (8, 8) | all | `make test` (`test_bdt_ensemble`) |
 | Tree ensemble against the ONNX runtime's tree ensemble operator | score equal bit for bit on about 8,000 feature vectors | all | `make test` (`bdt-model`) |
 | Two jet processors (cluster and tag builds) feeding a two-input classifier | every decision beat equal to the two models chained, two runs of three orbits | all | `make test` (`bdt-system`) |
-| Cell area, slow corner | 23,925 um2 at (4, 4), 45,920 um2 at (8, 8) | | `make synth-bdt` |
-| Worst setup slack at 1,786 ps before placement, by the synthesis estimate of the routed layout, 100 ps kept free for routing | +122 ps at (4, 4), +105 ps at (8, 8) | 0 | `make synth-bdt` |
-| Routed layouts with every net routed, no DRC violation and no negative slack at either corner | 8 of 8 | all | `make pnr-layout-bdt` and `make pnr-check-bdt`, the input, register and whole-block layouts again on release 1.1 |
+| Cell area, slow corner | 23,908 um2 at (4, 4), 45,958 um2 at (8, 8) | | `make synth-bdt` |
+| Worst setup slack at 1,786 ps before placement, by the synthesis estimate of the routed layout, 100 ps kept free for routing | +112 ps at (4, 4), +102 ps at (8, 8) | 0 | `make synth-bdt` |
+| Routed layouts with every net routed, no DRC violation and no negative slack at either corner | 8 of 8 | all | `make pnr-layout-bdt` and `make pnr-check-bdt`, the register and whole-block layouts again on release 1.2 |
 | Routed netlists proved equal to their RTL | 7 of 8, and the whole block with its reset synchronizer boxed (known issues) | all | `make pnr-equiv-bdt`, `make pnr-equiv-box-pjt_bdt_top_p2e1` |
 | Synthesized netlist at (4, 4), `test_bdt_jets` against the model | 2 of 2 tests passed, 51 and 55 decision beats equal to the model, latency 41 | all | `make gate-sim-bdt` |
 | Synthesized netlist from unknown state, control outputs known after reset | yes | yes | `make gate-reset-x-bdt` |
+| Routed register file at (8, 8) with its layout delays and the RTL engines behind it, reset at 152 instants in the completion cycle of a tree table write, the whole table read back after each | no other word changed and the written word old or new, at the slow and the fast corner | all | `make gate-reset-table-bdt` (`BDT_TABLE_CORNER=fast` for the fast corner) |
 | Line, branch and cover point coverage of the classifier RTL at (4, 4) and of the engine testbench | 477 of 477 lines, 255 of 255 branches, 79 of 79 cover points | 90 %, every point | `make coverage` |
 | Mutants of the classifier (m31 to m61 and m96 to m101, m59 taken out because it does not build, m47, m48 and m53 to m56 because their lines are gone) | 25 killed, 5 proved equivalent (m33, m37, m42, m44, m60), none waived | at most two waived | `make mutants` |
 | Decision beats neither lost nor duplicated, at their latency, P = 2, E = 1 | bounded check, depth 150 | | `make formal` (`bdt_beats`) |
@@ -321,14 +323,14 @@ table. The tree tables are flop arrays and make up most of the engines.
 
 | Unit | (4, 4) (um2) | (8, 8) (um2) |
 |---|---|---|
-| pjt_bdt_input | 2,064 | 4,072 |
-| pjt_bdt_merge | 1,283 | 2,634 |
-| pjt_bdt_feature | 1,299 | 1,285 |
-| pjt_bdt_engine, all engines | 18,336 | 36,655 |
-| pjt_bdt_score | 182 | 270 |
+| pjt_bdt_input | 2,067 | 4,072 |
+| pjt_bdt_merge | 1,274 | 2,630 |
+| pjt_bdt_feature | 1,288 | 1,286 |
+| pjt_bdt_engine, all engines | 18,339 | 36,693 |
+| pjt_bdt_score | 182 | 269 |
 | pjt_bdt_out | 48 | 69 |
-| pjt_bdt_regs | 710 | 933 |
-| Total | 23,925 | 45,920 |
+| pjt_bdt_regs | 708 | 935 |
+| Total | 23,908 | 45,958 |
 
 #### Layouts
 
@@ -338,7 +340,11 @@ block at two inputs and one engine, from the jet processor's settings
 (`syn/config.mk`) and constraint file (`syn/pjt_top.sdc`), with the same
 port timing. Every RTL file of the classifier is in at least one routed
 layout. The results are listed in the following table (slack in ps, area of
-standard cells in um2, cells after routing with taps and buffers).
+standard cells in um2, cells after routing with taps and buffers). The
+register file and whole-block layouts were made on release 1.2. Release
+1.2 changes no other unit (its package changes only the VERSION constant,
+which the register file alone reads), so the other six layouts were not
+made again.
 
 | Layout | Unit | Size | Cells | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Routed | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -348,8 +354,8 @@ standard cells in um2, cells after routing with taps and buffers).
 | pjt_bdt_feature | pjt_bdt_feature | full size | 14,557 | 1,649 | +50 | +768 | +23 | +8 | 0 | yes | pass |
 | pjt_bdt_score_e8 | pjt_bdt_score | E = 8 | 2,855 | 351 | +292 | +849 | +21 | +9 | 0 | yes | pass |
 | pjt_bdt_out | pjt_bdt_out | full size | 915 | 104 | +1094 | +1241 | +12 | +9 | 0 | yes | pass |
-| pjt_bdt_regs_p8e8 | pjt_bdt_regs | P = 8, E = 8 | 8,739 | 1,121 | +344 | +1005 | +21 | +7 | 0 | yes | pass |
-| pjt_bdt_top_p2e1 | pjt_bdt_top | P = 2, E = 1 | 76,084 | 9,739 | +170 | +952 | +65 | +9 | 0 | yes | no answer; boxed: pass |
+| pjt_bdt_regs_p8e8 | pjt_bdt_regs | P = 8, E = 8 | 8,761 | 1,121 | +379 | +993 | +12 | +8 | 0 | yes | pass |
+| pjt_bdt_top_p2e1 | pjt_bdt_top | P = 2, E = 1 | 76,666 | 9,825 | +114 | +924 | +73 | +8 | 0 | yes | no answer; boxed: pass |
 
 ### Known issues
 
@@ -363,7 +369,7 @@ below. None of them is a known data corruption or hang.
 | Some mutant proofs cover less than the whole unit | m42 is proved on the valid flag and the crossing context of the changed register only, because the proof of its jets and sums did not finish. m37 and m42 are proved at four inputs and m33 at engine 0, and m33 uses a model of the RAM wrapper. |
 | Coverage is measured at (4, 4) only | The large size adds one branch, an arm of the merge output taken only with five or more inputs, which is excluded with that reason and checked by the simulator tests at (8, 8). |
 | Thinnest layout margin | The feature unit's mass product after the bank's shift select has +50 ps at the slow corner in its unit layout. The MHT multipliers are the latest paths of the merge unit layout at eight inputs (+123 ps). An ideal-clock check of the synthesized netlist had shown them up to 42 ps short at (8, 8), but that check charges about twice the routed wire load, and the merge module of the same netlist routes with +162 ps (`tools/README.rst`), so the flow now reports the synthesis estimate alone. The block has not been laid out whole at (4, 4). |
-| Gate-level checks run without timing | The synthesized netlist runs with the typical-corner cell models and no delays. |
+| Gate-level checks run mostly without timing | The synthesized netlist of `gate-sim-bdt` and `gate-reset-x-bdt` runs with the typical-corner cell models and no delays. The tree table reset test runs the routed register file with its own delays, but the engines behind it are RTL, so the delays inside the engines between the request and the table flops are not included. |
 | Some expected values in directed tests come from the testbench's own feature estimate | The score checks of the value tests compute the features with the testbench's estimate, not with an independent model. Every beat is also compared with the reference model. |
 | Repeated code | The CONTROL and ALIGN_DELAY registers, the shadow to bank load and the read mux of the register file follow the same form in all three register files, and the merge's sort network follows the jet processor's ring network. They were left as they are in release 1.1. |
 
