@@ -61,7 +61,15 @@ versions are listed in `tools/README.rst`.
 Test inputs written by the project go in `dv/tests/cases/` and files taken
 from elsewhere in `dv/tests/fixtures/`. Test cases that fail on the design
 as it stands are listed in `dv/tests/known_failures.txt` and reported
-without failing the run.
+without failing the run. That list works by test name, and it cannot hold a
+failed bound checker assertion. Such an assertion fails its whole target,
+because the simulator exits with an error while the cocotb results file
+still reports every test as passed and names none of them.
+
+The register tests that read with a new PWDATA in every cycle of the
+transfer run without traffic, so the counters and sticky registers that
+they read hold zero. A read that wrongly cleared one of them would not be
+seen by these tests.
 
 ## Jet processor
 
