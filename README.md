@@ -34,10 +34,10 @@ make lint test elab coverage formal mutants
 
 `.ci/run` calls it as one parallel make over every core and prints the wall
 and CPU time of each target. The last full run of `.ci/run`, in a clean
-clone with an empty HOME, took 1,545 s (26 minutes) for the test command on
-8 cores, against an aim of half an hour. Its targets used 3,710 s (test),
-1,634 s (coverage), 3,761 s (formal) and 3,042 s (mutants) of user and
-system CPU time. The test command closed with 884 tests passed and the one
+clone with an empty HOME, took 1,362 s (23 minutes) for the test command on
+8 cores, against an aim of half an hour. Its targets used 3,220 s (test),
+1,396 s (coverage), 3,151 s (formal) and 2,578 s (mutants) of user and
+system CPU time. The test command closed with 892 tests passed and the one
 known failure.
 
 `make venv` installs the pinned Python packages of `dv/requirements.txt`
@@ -131,7 +131,7 @@ make target that measured it.
 
 | Figure | Cluster build | Tag build | Limit | Target that measured it |
 |---|---|---|---|---|
-| Jet processor tests | 247 passed, 1 known failure (below) | | | `make test` |
+| Jet processor tests | 249 passed, 1 known failure (below) | | | `make test` |
 | Latency, last input word to last output beat | 23 clocks, constant | 47 clocks, constant | 24 and 49 | `make test` (`test_top_random`) |
 | Crossings in, frames out, 2,000-crossing runs | 2,000 and 2,000 | 2,000 and 2,000 | no drop | `make test` (`test_top_random`) |
 | MAC array busy while crossings stream | | 88.8 % (3,184 multiply-accumulates per crossing) | at least 85 % | `make test` (`test_top_random`, tag build probe) |
@@ -307,7 +307,7 @@ engines.
 
 | Figure | Result | Limit | Target that measured it |
 |---|---|---|---|
-| Classifier tests | 237 passed, 0 failed | | `make test` (targets `bdt-*` and `formal-sim-bdt-*`) |
+| Classifier tests | 240 passed, 0 failed | | `make test` (targets `bdt-*` and `formal-sim-bdt-*`) |
 | Latency, last jet beat of the latest input to the decision beat | 41 clocks at (4, 4), 39 at (2, 1), 44 at (8, 8), constant | 49 | `make test` (`test_bdt_random`, `test_bdt_throughput`, `test_bdt_timer`) |
 | Crossings in, decision beats out, 2,000-crossing runs with 56 and 112 trees | 2,000 and 2,000 at (4, 4) and at (8, 8), one beat every 14 clocks | no drop | `make test` (`test_bdt_throughput`, `test_bdt_timer.test_long_random_run`) |
 | Trained ensemble of 56 trees on 420 held-apart events | 420 of 420 beats equal to the offline quantized ensemble, at (4, 4) and (8, 8) | all | `make test` (`test_bdt_ensemble`) |
@@ -320,7 +320,7 @@ engines.
 | Synthesized netlist at (4, 4), `test_bdt_jets` against the model | 2 of 2 tests passed, 51 and 55 decision beats equal to the model, latency 41 | all | `make gate-sim-bdt` |
 | Synthesized netlist from unknown state, control outputs known after reset | yes | yes | `make gate-reset-x-bdt` |
 | Routed register file at (8, 8) with its layout delays and the RTL engines behind it, reset at 152 instants in the completion cycle of a tree table write, the whole table read back after each | no other word changed and the written word old or new, at the slow and the fast corner | all | `make gate-reset-table-bdt` (`BDT_TABLE_CORNER=fast` for the fast corner) |
-| Line, branch and cover point coverage of the classifier RTL at (4, 4) and of the engine testbench | 477 of 477 lines, 255 of 255 branches, 79 of 79 cover points | 90 %, every point | `make coverage` |
+| Line, branch and cover point coverage of the classifier RTL at (4, 4) and of the engine testbench | 478 of 478 lines, 255 of 255 branches, 79 of 79 cover points | 90 %, every point | `make coverage` |
 | Mutants of the classifier (m31 to m61 and m96 to m101, m59 taken out because it does not build, m47, m48 and m53 to m56 because their lines are gone) | 25 killed, 5 proved equivalent (m33, m37, m42, m44, m60), none waived | at most two waived | `make mutants` |
 | Decision beats neither lost nor duplicated, at their latency, P = 2, E = 1 | bounded check, depth 150 | | `make formal` (`bdt_beats`) |
 | Streaming merge equals a full sort of the twelve jets, full width, P = 2 | proved by k-induction, five proofs of depth 1 to 8 | | `make formal` (`bdt_merge*`) |
@@ -461,7 +461,7 @@ the number of track links.
 
 | Figure | Result | Limit | Target that measured it |
 |---|---|---|---|
-| Correlator tests | 398 passed, 0 failed | | `make test` (targets `pf-*` and `formal-sim-pf-*`) |
+| Correlator tests | 401 passed, 0 failed | | `make test` (targets `pf-*` and `formal-sim-pf-*`) |
 | Latency, last beat of the latest input to the last output beat | 44 clocks at (1, 1), 45 at (2, 2), 47 at (3, 3), 48 at (4, 4), constant, equal with a calorimeter input latest and with a track link latest | 49 | `make test` (`test_pf_latency`, `test_pf_random`) |
 | Crossings in, frames out, 2,000-crossing runs with 12 tracks on every link and six clusters on every input | 2,000 and 2,000 at (2, 2) and at (4, 4), one frame every 14 clocks, every frame equal to the model | no drop | `make test` (`test_pf_throughput`) |
 | A jet processor (cluster build) and two track links feeding a one-input correlator | every frame equal to the two models chained, two runs of 36 and 48 crossings | all | `make test` (`pf-system`) |
