@@ -574,7 +574,6 @@ async def test_access_after_reset_edges(dut):
     await run_scenario(dut, run)
 
 
-
 # -----------------------------------------------------------------------------
 # Reads whose PWDATA changes within the transfer
 # -----------------------------------------------------------------------------

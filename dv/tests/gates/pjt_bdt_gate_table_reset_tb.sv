@@ -223,22 +223,28 @@ module pjt_bdt_gate_table_reset_tb;
   // ---------------------------------------------------------------------------
   // APB accesses
   // ---------------------------------------------------------------------------
-  int errors = 0;
-
-  // Every access starts and ends on an edge and leaves PSEL high, so the
-  // next one follows without an idle cycle.
-  task automatic apb_access(input logic write, input logic [BDT_ADDR_W-1:0] address,
-                            input logic [DATA_W-1:0] data, output logic [DATA_W-1:0] read_data);
-    int waited;
+  // Setup cycle, then the first access cycle, whose edge starts the access.
+  // A read drives PSTRB low.
+  task automatic apb_start(input logic write, input logic [BDT_ADDR_W-1:0] address,
+                           input logic [DATA_W-1:0] data);
     #(INPUT_DELAY);
     apb_psel    = 1'b1;
     apb_penable = 1'b0;
     apb_pwrite  = write;
     apb_paddr   = address;
     apb_pwdata  = data;
+    apb_pstrb   = write ? '1 : '0;
     @(posedge clk);
     #(INPUT_DELAY);
     apb_penable = 1'b1;
+  endtask
+
+  // Every access starts and ends on an edge and leaves PSEL high, so the
+  // next one follows without an idle cycle.
+  task automatic apb_access(input logic write, input logic [BDT_ADDR_W-1:0] address,
+                            input logic [DATA_W-1:0] data, output logic [DATA_W-1:0] read_data);
+    int waited;
+    apb_start(write, address, data);
     waited = 0;
     do begin
       @(posedge clk);
@@ -250,7 +256,6 @@ module pjt_bdt_gate_table_reset_tb;
     read_data = apb_prdata;
     if (apb_pslverr !== 1'b0) begin
       $error("access to %h ended with PSLVERR %b", address, apb_pslverr);
-      errors++;
     end
   endtask
 
@@ -291,15 +296,7 @@ module pjt_bdt_gate_table_reset_tb;
   int bad_trials = 0;
 
   task automatic write_with_reset(int unsigned flat, int lead_ps);
-    #(INPUT_DELAY);
-    apb_psel    = 1'b1;
-    apb_penable = 1'b0;
-    apb_pwrite  = 1'b1;
-    apb_paddr   = flat_address(flat);
-    apb_pwdata  = trial_value(flat);
-    @(posedge clk);
-    #(INPUT_DELAY);
-    apb_penable = 1'b1;
+    apb_start(1'b1, flat_address(flat), trial_value(flat));
 
     // The access starts at the next edge, which opens the completion cycle
     @(posedge clk);
@@ -408,7 +405,6 @@ module pjt_bdt_gate_table_reset_tb;
     if (quickest_ps < OUTPUT_HOLD_PS) begin
       $error("table request moved %0d ps after the edge, so the netlist runs without its delays",
              quickest_ps);
-      errors++;
     end
 
     foreach (leads[index]) begin
