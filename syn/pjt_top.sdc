@@ -5,7 +5,7 @@
 # ------------------------------------------------------------------------------
 # Clock (ASAP7 libraries work in picoseconds)
 # ------------------------------------------------------------------------------
-set clock_period 1786
+set clock_period 1785.714
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 

@@ -7,6 +7,8 @@ import re
 import sys
 from pathlib import Path
 
+from clock_period import SDC_PATH, period_text, read_layout_period, read_period
+
 CORNERS = ("WC", "BC")
 DELAYS = ("max", "min")
 
@@ -23,26 +25,35 @@ PATH_LINE_RES = [
 ]
 NETS_RE = re.compile(r"^(routed|unrouted) nets (\d+)$")
 
+DRC_KEY = "detailedroute__route__drc_errors"
+PERIOD_TOLERANCE = 0.001
+
 
 class CheckError(Exception):
     pass
 
 
+# ------------------------------------------------------------------------------
+# Reports
+# ------------------------------------------------------------------------------
 def read_corners(path: Path) -> dict:
     if not path.is_file():
         raise CheckError(f"missing {path}")
     paths = {}
     nets = {}
+    seen = set()
     section = None
     current = None
     for number, line in enumerate(path.read_text().splitlines(), 1):
         match = SECTION_RE.match(line)
-        if match:
-            section = (match.group(1), match.group(2))
-            paths[section] = []
-            continue
-        if line == "section nets":
-            section = "nets"
+        if match or line == "section nets":
+            section = (match.group(1), match.group(2)) if match else "nets"
+            if section in seen:
+                raise CheckError(f"{path}:{number}: repeated section: {line!r}")
+            seen.add(section)
+            if match:
+                paths[section] = []
+            current = None
             continue
         if section is None:
             raise CheckError(f"{path}:{number}: line before any section: {line!r}")
@@ -50,6 +61,8 @@ def read_corners(path: Path) -> dict:
             match = NETS_RE.match(line)
             if not match:
                 raise CheckError(f"{path}:{number}: unparsed line: {line!r}")
+            if match.group(1) in nets:
+                raise CheckError(f"{path}:{number}: repeated line: {line!r}")
             nets[match.group(1)] = int(match.group(2))
             continue
         match = POINT_RE.match(line)
@@ -57,11 +70,15 @@ def read_corners(path: Path) -> dict:
             if match.group(1) == "Startpoint":
                 current = {"start": match.group(2)}
                 paths[section].append(current)
+            elif current is None:
+                raise CheckError(f"{path}:{number}: endpoint before any startpoint")
             else:
                 current["end"] = match.group(2)
             continue
         match = SLACK_RE.match(line)
         if match:
+            if current is None:
+                raise CheckError(f"{path}:{number}: slack before any startpoint")
             current["slack"] = float(match.group(1))
             continue
         if not any(pattern.match(line) for pattern in PATH_LINE_RES):
@@ -84,14 +101,45 @@ def count_drc(path: Path) -> int:
         raise CheckError(f"missing {path}")
     count = 0
     for number, line in enumerate(path.read_text().splitlines(), 1):
-        if line.startswith("violation type"):
+        if "violation type" in line:
             count += 1
         elif line.strip() and not line[0].isspace():
             raise CheckError(f"{path}:{number}: unparsed line: {line!r}")
     return count
 
 
-def check_layout(root: Path, name: str) -> dict:
+def read_metrics(path: Path) -> dict:
+    if not path.is_file():
+        raise CheckError(f"missing {path}")
+    try:
+        metrics = json.loads(path.read_text())
+    except ValueError as error:
+        raise CheckError(f"{path}: unparsed JSON: {error}") from None
+    if not isinstance(metrics, dict):
+        raise CheckError(f"{path}: no metrics object")
+    return metrics
+
+
+def metric(metrics: dict, key: str, path: Path) -> float:
+    if key not in metrics:
+        raise CheckError(f"{path}: no {key}")
+    value = metrics[key]
+    if isinstance(value, bool) or not isinstance(value, (int, float)):
+        raise CheckError(f"{path}: unparsed {key}: {value!r}")
+    return value
+
+
+def router_drc(path: Path) -> int:
+    value = metric(read_metrics(path), DRC_KEY, path)
+    if not isinstance(value, int) or value < 0:
+        raise CheckError(f"{path}: unparsed {DRC_KEY}: {value!r}")
+    return value
+
+
+# ------------------------------------------------------------------------------
+# Layouts
+# ------------------------------------------------------------------------------
+def check_layout(root: Path, name: str, period: float) -> dict:
     folder = root / name
     layout = (folder / "layout.txt").read_text().split()
     unit, parameters = layout[0], " ".join(layout[1:]) or "defaults"
@@ -99,12 +147,18 @@ def check_layout(root: Path, name: str) -> dict:
     reports = folder.joinpath("reports", *base)
     results = folder.joinpath("results", *base)
     metrics_path = folder.joinpath("logs", *base, "6_report.json")
-    for needed in (results / "6_final.v", metrics_path, folder / "end_seconds.txt"):
+    route_path = folder.joinpath("logs", *base, "5_2_route.json")
+    for needed in (results / "6_final.v", metrics_path, folder / "start_seconds.txt",
+                   folder / "end_seconds.txt"):
         if not needed.is_file():
             raise CheckError(f"missing {needed}")
-    metrics = json.loads(metrics_path.read_text())
+    metrics = read_metrics(metrics_path)
+    cells = metric(metrics, "finish__design__instance__count__stdcell", metrics_path)
+    area = metric(metrics, "finish__design__instance__area__stdcell", metrics_path)
     corners = read_corners(reports / "6_corners.rpt")
     drc = count_drc(reports / "5_route_drc.rpt")
+    routed_drc = router_drc(route_path)
+    layout_period = read_layout_period(results / "6_final.sdc")
     seconds = int((folder / "end_seconds.txt").read_text()) - int((folder / "start_seconds.txt").read_text())
     worst = {}
     for key, found in corners["paths"].items():
@@ -114,6 +168,11 @@ def check_layout(root: Path, name: str) -> dict:
         failures.append(f"{corners['nets']['unrouted']} unrouted nets")
     if drc:
         failures.append(f"{drc} DRC violations")
+    if routed_drc != drc:
+        failures.append(f"router counts {routed_drc} DRC violations, 5_route_drc.rpt lists {drc}")
+    if abs(layout_period - period) > PERIOD_TOLERANCE:
+        failures.append(f"clock of {period_text(layout_period)} ps, not the "
+                        f"{period_text(period)} ps of {SDC_PATH.name}")
     for (corner, delay), item in sorted(worst.items()):
         if item["slack"] < 0:
             kind = "setup" if delay == "max" else "hold"
@@ -122,8 +181,9 @@ def check_layout(root: Path, name: str) -> dict:
         "name": name,
         "unit": unit,
         "parameters": parameters,
-        "cells": int(metrics["finish__design__instance__count__stdcell"]),
-        "area": float(metrics["finish__design__instance__area__stdcell"]),
+        "cells": int(cells),
+        "area": float(area),
+        "period": layout_period,
         "worst": worst,
         "drc": drc,
         "routed": corners["nets"]["unrouted"] == 0,
@@ -133,33 +193,45 @@ def check_layout(root: Path, name: str) -> dict:
 
 
 def main() -> int:
-    root = Path(sys.argv[1])
-    names = sys.argv[2:]
-    if not names:
+    if len(sys.argv) < 3:
         print("no layouts named")
         return 1
-    header = ("| Layout | Unit | Parameters | Cells | Area (um2) | Setup WC | Setup BC | Hold WC | Hold BC "
-              "| DRC | Routed | Wall (s) | Result |")
-    lines = [header, "|" + "---|" * 13]
+    root = Path(sys.argv[1])
+    names = sys.argv[2:]
+    try:
+        period = read_period(SDC_PATH)
+    except (CheckError, OSError, ValueError) as error:
+        print(error)
+        return 1
+
+    header = ("| Layout | Unit | Parameters | Cells | Area (um2) | Clock (ps) | Setup WC | Setup BC "
+              "| Hold WC | Hold BC | DRC | Routed | Wall (s) | Result |")
+    lines = [header, "|" + "---|" * 14]
     problems = []
     for name in names:
         try:
-            row = check_layout(root, name)
-        except (CheckError, OSError, KeyError, ValueError, IndexError) as error:
+            row = check_layout(root, name, period)
+        except (CheckError, OSError, KeyError, ValueError, IndexError, TypeError) as error:
             problems.append(f"{name}: {error}")
-            lines.append(f"| {name} | | | | | | | | | | | | not checked |")
+            lines.append(f"| {name} | | | | | | | | | | | | | not checked |")
             continue
         slack = {key: f"{item['slack']:.1f}" for key, item in row["worst"].items()}
         result = "pass" if not row["failures"] else "fail"
         lines.append(f"| {name} | {row['unit']} | {row['parameters']} | {row['cells']} | {row['area']:.1f} "
+                     f"| {period_text(row['period'])} "
                      f"| {slack['WC', 'max']} | {slack['BC', 'max']} | {slack['WC', 'min']} | {slack['BC', 'min']} "
                      f"| {row['drc']} | {'yes' if row['routed'] else 'no'} | {row['seconds']} | {result} |")
         problems.extend(f"{name}: {failure}" for failure in row["failures"])
     lines.append("")
-    lines.extend(problems or ["Every layout routed with no DRC violation and no negative slack."])
+    lines.extend(problems or [f"Every layout routed at the {period_text(period)} ps clock with no DRC "
+                              "violation and no negative slack."])
     text = "\n".join(lines)
     print(text)
-    (root / "summary.md").write_text(text + "\n")
+    try:
+        (root / "summary.md").write_text(text + "\n")
+    except OSError as error:
+        print(error)
+        return 1
     return 1 if problems else 0
 
 
