@@ -40,6 +40,7 @@ export HOLD_SLACK_MARGIN = 10
 # ------------------------------------------------------------------------------
 # Hooks
 # ------------------------------------------------------------------------------
+export PRE_FLOORPLAN_TCL     = $(SYN_DIR)reset_sync_polarity.tcl
 export PRE_CTS_TCL           = $(SYN_DIR)reset_timing.tcl
 export POST_CTS_TCL          = $(SYN_DIR)hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)corner_report.tcl
