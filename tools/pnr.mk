@@ -11,8 +11,9 @@ PNR_CHECK    = $(PYTHON) syn/pnr_check.py
 # ------------------------------------------------------------------------------
 # Layouts: name, unit, file list, parameters
 # ------------------------------------------------------------------------------
-# Units past 40,000 cells are laid out at reduced sizes, and pjt_tag, which
-# has no size parameter, by its submodules.
+# Each block is past 40,000 cells, so it is laid out unit by unit, and whole
+# at a reduced size where the equivalence check finishes. Units that grow
+# with the size are laid out at a reduced size or at the largest size.
 PNR_LAYOUTS =
 
 define pnr_layout

@@ -6,18 +6,39 @@ import re
 import sys
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "syn"))
+from clock_period import SDC_PATH, period_text, read_period  # noqa: E402
+
 AREA_RE = re.compile(r"Chip area for module '\\?(\S+)': ([0-9.]+)")
 TOTAL_RE = re.compile(r"Chip area for top module '\\?(\S+)': ([0-9.]+)")
 MODULE_RE = re.compile(r"^=== (\S+) ===")
 SUMMARY_RE = re.compile(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([0-9.]+); "
-                        r"the clock of (\d+) ps is (met|missed) with (-?\d+) ps")
-MISS_RE = re.compile(r"\[FLOW-040\].*clock of (\d+) ps is missed by (\d+) ps")
+                        r"the clock of (\d+(?:\.\d+)?) ps is (met|missed) with (-?\d+) ps")
+MISS_RE = re.compile(r"\[FLOW-040\].*clock of (\d+(?:\.\d+)?) ps is missed by (\d+) ps")
+
+PERIOD_TOLERANCE = 0.001
 
 # Tag build cell area against the cluster build's, at most
 AREA_RATIO_LIMIT = 2.5
 
 
-def read_build(folder: Path) -> dict:
+# ------------------------------------------------------------------------------
+# Clock period
+# ------------------------------------------------------------------------------
+def check_period(stated: str, sdc_period: float, source: Path) -> None:
+    # FLOW-040 rounds the period to whole ps (1786 for 1785.714), so a stated
+    # figure may differ from the SDC's by half of its last digit. The three
+    # decimals of estimate.txt keep the classifier check to 0.001 ps.
+    decimals = len(stated.partition(".")[2])
+    if abs(float(stated) - sdc_period) > max(PERIOD_TOLERANCE, 0.5 * 10 ** -decimals):
+        raise SystemExit(f"{source}: clock of {stated} ps, not the {period_text(sdc_period)} ps "
+                         f"of {SDC_PATH.name}")
+
+
+# ------------------------------------------------------------------------------
+# Build figures
+# ------------------------------------------------------------------------------
+def read_build(folder: Path, sdc_period: float) -> dict:
     log = (folder / "synth.log").read_text()
     areas = {}
     for line in (folder / "area.txt").read_text().splitlines():
@@ -29,11 +50,14 @@ def read_build(folder: Path) -> dict:
     if summary:
         slack = int(summary.group(6)) if summary.group(5) == "met" else -int(summary.group(6))
         cells, area = int(summary.group(1)), float(summary.group(3))
+        stated = summary.group(4)
     elif missed:
         slack = -int(missed.group(2))
         cells, area = None, None
+        stated = missed.group(1)
     else:
         raise SystemExit(f"{folder}: no area and timing summary in synth.log")
+    check_period(stated, sdc_period, folder / "synth.log")
     total = TOTAL_RE.search((folder / "area.txt").read_text())
     if not total:
         raise SystemExit(f"{folder}: no hierarchy total in area.txt")
@@ -92,8 +116,8 @@ def read_units(folder: Path, units: list) -> dict:
     return result
 
 
-def read_classifier(folder: Path, top: str, units: list) -> dict:
-    build = read_build(folder)
+def read_classifier(folder: Path, top: str, units: list, sdc_period: float) -> dict:
+    build = read_build(folder, sdc_period)
     blocks = read_units(folder, units + [top])
     build["cells"] = sum(entry["cells"] for entry in blocks.values())
     kept = sum(entry["area"] for entry in blocks.values())
@@ -108,6 +132,7 @@ def read_classifier(folder: Path, top: str, units: list) -> dict:
     aim = next((AIM_RE.match(line) for line in estimate if AIM_RE.match(line)), None)
     if not aim:
         raise SystemExit(f"{folder}: no period line in estimate.txt")
+    check_period(aim.group(2), sdc_period, folder / "estimate.txt")
     spare = float(aim.group(3))
     paths = []
     for line in estimate:
@@ -129,19 +154,19 @@ def read_classifier(folder: Path, top: str, units: list) -> dict:
             "period": float(aim.group(2)), "spare": spare, "paths": paths}
 
 
-def classifier_main(args: list) -> int:
+def classifier_main(args: list, sdc_period: float) -> int:
     root, top, margin = Path(args[0]), args[1], int(args[2])
     sizes = [entry.split(":") for entry in args[3].split()]
     units = args[4].split()
     summary = args[5] if len(args) > 5 else "bdt_summary.md"
     title = args[6] if len(args) > 6 else "Classifier synthesis"
-    builds = {name: read_classifier(root / folder, top, units) for name, folder in sizes}
+    builds = {name: read_classifier(root / folder, top, units, sdc_period) for name, folder in sizes}
     names = [name for name, _ in sizes]
     period = builds[names[0]]["period"]
 
     lines = [f"# {title}", "",
-             f"Slow corner, clock of {period:.0f} ps, of which synthesis keeps {margin} ps free "
-             "for routing. Slacks are estimates of the routed layout (wires, clock tree and "
+             f"Slow corner, clock of {period_text(period)} ps, of which synthesis keeps {margin} ps "
+             "free for routing. Slacks are estimates of the routed layout (wires, clock tree and "
              "port buffers) and count against the full clock.", ""]
     lines.append("| Unit | " + " | ".join(f"{name} area (um2) | {name} cells" for name in names) + " |")
     lines.append("|---|" + "---|---|" * len(names))
@@ -164,7 +189,7 @@ def classifier_main(args: list) -> int:
         lines.append(f"Registers, {name} build: {build['registers']}")
     for name in names:
         lines.append(f"Worst setup slack, {name} build: {builds[name]['build']['slack']:+d} ps "
-                     f"at {period:.0f} ps")
+                     f"at {period_text(period)} ps")
     for name in names:
         build = builds[name]
         lines += ["", f"## Latest paths, {name} build", "",
@@ -183,12 +208,13 @@ def classifier_main(args: list) -> int:
     return 0
 
 
-def main() -> int:
-    if sys.argv[1] == "--classifier":
-        return classifier_main(sys.argv[2:])
-    root = Path(sys.argv[1])
-    units = sys.argv[2].split()
-    builds = {name: read_build(root / name) for name in ("cluster", "tag")}
+# ------------------------------------------------------------------------------
+# Jet processor builds
+# ------------------------------------------------------------------------------
+def jet_main(args: list, sdc_period: float) -> int:
+    root = Path(args[0])
+    units = args[1].split()
+    builds = {name: read_build(root / name, sdc_period) for name in ("cluster", "tag")}
     lines = ["| Unit | Cluster area (um2) | Tag area (um2) |", "|---|---|---|"]
     for unit in units:
         cells = []
@@ -201,7 +227,8 @@ def main() -> int:
     lines.append("")
     lines.append(f"Tag to cluster area ratio: {tag / cluster:.2f} (limit {AREA_RATIO_LIMIT:.2f})")
     for name in ("cluster", "tag"):
-        lines.append(f"Worst setup slack, {name} build: {builds[name]['slack']} ps at 1786 ps")
+        lines.append(f"Worst setup slack, {name} build: {builds[name]['slack']} ps "
+                     f"at {period_text(sdc_period)} ps")
     text = "\n".join(lines)
     print(text)
     (root / "summary.md").write_text(text + "\n")
@@ -213,6 +240,23 @@ def main() -> int:
     for failure in failures:
         print(failure)
     return 1 if failures else 0
+
+
+def main() -> int:
+    name = Path(sys.argv[0]).name
+    classifier = sys.argv[1:2] == ["--classifier"]
+    args = sys.argv[2:] if classifier else sys.argv[1:]
+    if len(args) < (5 if classifier else 2):
+        print(f"{name}: too few arguments", file=sys.stderr)
+        return 1
+    try:
+        sdc_period = read_period(SDC_PATH)
+        if classifier:
+            return classifier_main(args, sdc_period)
+        return jet_main(args, sdc_period)
+    except (OSError, ValueError, IndexError, KeyError) as error:
+        print(f"{name}: {error}", file=sys.stderr)
+        return 1
 
 
 if __name__ == "__main__":
