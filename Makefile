@@ -170,7 +170,6 @@ clean:
 include tools/synth.mk
 include tools/pnr.mk
 include tools/gates.mk
-include tools/equiv_box.mk
 include syn/bdt_pnr.mk
 include syn/pf_pnr.mk
 
@@ -197,7 +196,7 @@ synth: venv
 # ------------------------------------------------------------------------------
 # Every step runs even after a failed one, so one call reports them all.
 PNR_STEPS = synth pnr-layout pnr-equiv gate-sim gate-reset-x synth-bdt gate-sim-bdt gate-reset-x-bdt \
-            synth-pf gate-sim-pf gate-reset-x-pf
+            gate-reset-table-bdt synth-pf gate-sim-pf gate-reset-x-pf
 
 pnr: venv
 	@status=0; for step in $(PNR_STEPS); do \

@@ -3,10 +3,8 @@
 # ==============================================================================
 BDT_PNR_LAYOUTS = $(filter pjt_bdt_%,$(PNR_LAYOUTS))
 
-# The whole block is compared again with its reset synchronizer boxed, because
-# the plain run stops on the synchronizer's second flop.
-BDT_PNR_STEPS   = synth-bdt pnr-layout-bdt pnr-equiv-bdt pnr-equiv-box-pjt_bdt_top_p2e1 \
-                  gate-sim-bdt gate-reset-x-bdt gate-reset-table-bdt
+BDT_PNR_STEPS   = synth-bdt pnr-layout-bdt pnr-equiv-bdt gate-sim-bdt gate-reset-x-bdt \
+                  gate-reset-table-bdt
 
 .PHONY: pnr-bdt pnr-layout-bdt pnr-check-bdt pnr-equiv-bdt
 

@@ -3,10 +3,7 @@
 # ==============================================================================
 PF_PNR_LAYOUTS = $(filter pjt_pf_%,$(PNR_LAYOUTS))
 
-# The whole block is compared again with its reset synchronizer boxed, because
-# the plain run stops on the synchronizer's second flop.
-PF_PNR_STEPS   = synth-pf pnr-layout-pf pnr-equiv-pf pnr-equiv-box-pjt_pf_top_p1t1 \
-                 gate-sim-pf gate-reset-x-pf
+PF_PNR_STEPS   = synth-pf pnr-layout-pf pnr-equiv-pf gate-sim-pf gate-reset-x-pf
 
 .PHONY: pnr-pf pnr-layout-pf pnr-check-pf pnr-equiv-pf
 

@@ -7,7 +7,10 @@ module pjt_bdt_gate_table_reset_tb;
   import pjt_bdt_pkg::*;
 
   localparam int NUM_ENGINES = 8;
-  localparam int PERIOD_PS = 1786;
+
+  // The clock runs at 1,784 ps, the nearest even step under 560 MHz
+  // (1,785.714 ps), because the simulator counts whole ps and halves the period.
+  localparam int PERIOD_PS = 1784;
   localparam realtime PERIOD = PERIOD_PS * 1ps;
 
   // Inputs change inside the port delays of the constraints (100 to 357 ps
