@@ -24,7 +24,7 @@ PARALLEL = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(JOBS))
 # $(call timed,NAME) prefixes a command that prints the wall and CPU time of NAME
 timed = /usr/bin/time -f "time $(1): %e s wall, %U s user, %S s system"
 
-.PHONY: all lint test elab synth pnr venv sim clean
+.PHONY: all lint test elab synth synth-jet pnr venv sim clean
 all: lint test elab
 
 # ------------------------------------------------------------------------------
@@ -186,7 +186,15 @@ include formal/shared_formal.mk
 CLUSTER_UNITS = pjt_link pjt_regs pjt_pileup pjt_window pjt_seed pjt_sort pjt_out
 TAG_UNITS     = $(CLUSTER_UNITS) pjt_map pjt_tag
 
+# Every block, each even after a failed one
+SYNTH_STEPS = synth-jet synth-bdt synth-pf
+
 synth: venv
+	@status=0; for step in $(SYNTH_STEPS); do \
+	  $(MAKE) --no-print-directory $$step || { echo "synth: $$step failed"; status=1; }; \
+	done; exit $$status
+
+synth-jet: venv
 	$(call run_synth,0,$(CLUSTER_F),$(CLUSTER_UNITS),$(BUILD)/synth/cluster)
 	$(call run_synth,1,$(TAG_F),$(TAG_UNITS),$(BUILD)/synth/tag)
 	$(SYNTH_REPORT) $(BUILD)/synth "$(TAG_UNITS)"
@@ -195,8 +203,8 @@ synth: venv
 # Sign-off: layouts, equivalence of the routed netlists, gate-level checks
 # ------------------------------------------------------------------------------
 # Every step runs even after a failed one, so one call reports them all.
-PNR_STEPS = synth pnr-layout pnr-equiv gate-sim gate-reset-x synth-bdt gate-sim-bdt gate-reset-x-bdt \
-            gate-reset-table-bdt synth-pf gate-sim-pf gate-reset-x-pf
+PNR_STEPS = synth pnr-layout pnr-equiv gate-sim gate-reset-x gate-sim-bdt gate-reset-x-bdt \
+            gate-reset-table-bdt gate-sim-pf gate-reset-x-pf
 
 pnr: venv
 	@status=0; for step in $(PNR_STEPS); do \
