@@ -25,8 +25,20 @@ PATH_LINE_RES = [
 ]
 NETS_RE = re.compile(r"^(routed|unrouted) nets (\d+)$")
 
+MODULE_RE = re.compile(r"^module\s+(\S+?)\s*\(")
+DECLARATION_RE = re.compile(r"^\s*(input|output|inout)\b")
+PORT_RE = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?([^;]+);\s*$")
+DELAY_RE = re.compile(r"(input|output)_delay")
+DELAY_LINE_RE = re.compile(r"^\s*set_(input|output)_delay\s")
+WORD_RE = re.compile(r"\s*(\[(?:\{[^{}]*\}|\\.|[^\[\]{}\\])*\]|\{[^{}]*\}|(?:\\.|[^\s\[\]{}\\])+)")
+OBJECTS_RE = re.compile(r"^\[(get_clocks|get_ports)\s+(.*)\]$")
+NAME_RE = re.compile(r"^[A-Za-z_][\w$]*(\[\d+\])?$")
+NUMBER_RE = re.compile(r"^-?\d+(\.\d+)?$")
+
 DRC_KEY = "detailedroute__route__drc_errors"
 PERIOD_TOLERANCE = 0.001
+CLOCK = "clk"
+LISTED_PORTS = 5
 
 
 class CheckError(Exception):
@@ -137,6 +149,137 @@ def router_drc(path: Path) -> int:
 
 
 # ------------------------------------------------------------------------------
+# Ports and port delays
+# ------------------------------------------------------------------------------
+def read_ports(path: Path, top: str) -> dict:
+    if not path.is_file():
+        raise CheckError(f"missing {path}")
+    ports = {}
+    inside = False
+    with path.open() as netlist:
+        for number, line in enumerate(netlist, 1):
+            if not inside:
+                match = MODULE_RE.match(line)
+                inside = bool(match) and match.group(1) == top
+                continue
+            if line.startswith("endmodule"):
+                break
+            if not DECLARATION_RE.match(line):
+                continue
+            match = PORT_RE.match(line)
+            if not match:
+                raise CheckError(f"{path}:{number}: unparsed line: {line.rstrip()!r}")
+            direction, high, low, names = match.groups()
+            for name in names.split(","):
+                name = name.strip().lstrip("\\")
+                if high is None:
+                    ports[name] = direction
+                    continue
+                for bit in range(min(int(high), int(low)), max(int(high), int(low)) + 1):
+                    ports[f"{name}[{bit}]"] = direction
+    if not ports:
+        raise CheckError(f"{path}: no module {top} with ports")
+    return ports
+
+
+def sdc_lines(path: Path):
+    first, pending = 0, ""
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        first = first or number
+        if line.endswith("\\"):
+            pending += line[:-1] + " "
+            continue
+        yield first, pending + line
+        first, pending = 0, ""
+    if pending:
+        yield first, pending
+
+
+def split_words(text: str, error: CheckError) -> list:
+    words = []
+    text = text.strip()
+    position = 0
+    while position < len(text):
+        match = WORD_RE.match(text, position)
+        if not match:
+            raise error
+        words.append(match.group(1))
+        position = match.end()
+    return words
+
+
+def object_names(word: str, command: str, error: CheckError) -> list:
+    if word.startswith("["):
+        match = OBJECTS_RE.match(word)
+        if not match or match.group(1) != command:
+            raise error
+        word = match.group(2)
+    items = split_words(word, error)
+    if len(items) != 1:
+        raise error
+    names = items[0][1:-1].split() if items[0].startswith("{") else items
+    names = [re.sub(r"\\(.)", r"\1", name) for name in names]
+    if not all(NAME_RE.match(name) for name in names):
+        raise error
+    return names
+
+
+def read_delays(path: Path) -> dict:
+    if not path.is_file():
+        raise CheckError(f"missing {path}")
+    delays = {(kind, delay): set() for kind in ("input", "output") for delay in DELAYS}
+    for number, line in sdc_lines(path):
+        if line.lstrip().startswith("#") or not DELAY_RE.search(line):
+            continue
+        error = CheckError(f"{path}:{number}: unparsed line: {line!r}")
+        match = DELAY_LINE_RE.match(line)
+        if not match:
+            raise error
+        kind = match.group(1)
+        bounds, clocks, values, targets = set(), [], [], []
+        words = iter(split_words(line[match.end():], error))
+        for word in words:
+            if word in ("-max", "-min"):
+                bounds.add(word[1:])
+            elif word == "-add_delay":
+                continue
+            elif word == "-clock":
+                clocks.extend(object_names(next(words, ""), "get_clocks", error))
+            elif NUMBER_RE.match(word):
+                values.append(word)
+            elif word.startswith("-"):
+                raise error
+            else:
+                targets.append(object_names(word, "get_ports", error))
+        if len(values) != 1 or len(targets) != 1 or len(clocks) != 1:
+            raise error
+        if clocks[0] != CLOCK:
+            raise CheckError(f"{path}:{number}: delay relative to clock {clocks[0]}, not {CLOCK}")
+
+        # A delay with neither -min nor -max sets both.
+        for delay in bounds or DELAYS:
+            delays[kind, delay].update(targets[0])
+    return delays
+
+
+def listing(names: list) -> str:
+    return ", ".join(names[:LISTED_PORTS]) + ("..." if len(names) > LISTED_PORTS else "")
+
+
+def delay_failures(ports: dict, delays: dict) -> list:
+    failures = []
+    for (kind, delay), named in sorted(delays.items()):
+        allowed = {port for port, direction in ports.items() if direction in (kind, "inout")}
+        stray = sorted(named - allowed)
+        missing = sorted(allowed - named - {CLOCK})
+        if stray:
+            failures.append(f"{len(stray)} {delay} {kind} delays on no {kind} port: {listing(stray)}")
+        if missing:
+            failures.append(f"{len(missing)} ports without a {delay} {kind} delay: {listing(missing)}")
+    return failures
+
+
+# ------------------------------------------------------------------------------
 # Layouts
 # ------------------------------------------------------------------------------
 def check_layout(root: Path, name: str, period: float) -> dict:
@@ -159,6 +302,8 @@ def check_layout(root: Path, name: str, period: float) -> dict:
     drc = count_drc(reports / "5_route_drc.rpt")
     routed_drc = router_drc(route_path)
     layout_period = read_layout_period(results / "6_final.sdc")
+    ports = read_ports(results / "6_final.v", unit)
+    delays = read_delays(results / "6_final.sdc")
     seconds = int((folder / "end_seconds.txt").read_text()) - int((folder / "start_seconds.txt").read_text())
     worst = {}
     for key, found in corners["paths"].items():
@@ -177,6 +322,7 @@ def check_layout(root: Path, name: str, period: float) -> dict:
         if item["slack"] < 0:
             kind = "setup" if delay == "max" else "hold"
             failures.append(f"{kind} {corner} {item['slack']:.1f} ps from {item['start']} to {item['end']}")
+    failures.extend(delay_failures(ports, delays))
     return {
         "name": name,
         "unit": unit,
@@ -223,8 +369,8 @@ def main() -> int:
                      f"| {row['drc']} | {'yes' if row['routed'] else 'no'} | {row['seconds']} | {result} |")
         problems.extend(f"{name}: {failure}" for failure in row["failures"])
     lines.append("")
-    lines.extend(problems or [f"Every layout routed at the {period_text(period)} ps clock with no DRC "
-                              "violation and no negative slack."])
+    lines.extend(problems or [f"Every layout routed at the {period_text(period)} ps clock with min and max "
+                              "delays on every port, no DRC violation and no negative slack."])
     text = "\n".join(lines)
     print(text)
     try:
