@@ -15,6 +15,7 @@ DELAYS = ("max", "min")
 SECTION_RE = re.compile(r"^section corner (\w+) (max|min)$")
 SLACK_RE = re.compile(r"^\s*(-?\d+\.\d+)\s+slack \((MET|VIOLATED)\)$")
 POINT_RE = re.compile(r"^(Startpoint|Endpoint): (\S+)")
+HEADING_RE = re.compile(r"^(Path Type|Corner): (\S+)$")
 PATH_LINE_RES = [
     re.compile(r"^$"),
     re.compile(r"^\s+\(.*\)$"),
@@ -87,11 +88,22 @@ def read_corners(path: Path) -> dict:
             else:
                 current["end"] = match.group(2)
             continue
-        match = SLACK_RE.match(line)
+        match = HEADING_RE.match(line)
         if match:
-            if current is None:
-                raise CheckError(f"{path}:{number}: slack before any startpoint")
+            expected = section[1] if match.group(1) == "Path Type" else section[0]
+            if match.group(2) != expected:
+                raise CheckError(f"{path}:{number}: {line!r} in section corner {section[0]} {section[1]}")
+            continue
+
+        # A slack that rounds to -0.0 is still a violation, so the tag counts too.
+        if "slack" in line:
+            match = SLACK_RE.match(line)
+            if not match:
+                raise CheckError(f"{path}:{number}: unparsed slack line: {line!r}")
+            if current is None or "slack" in current:
+                raise CheckError(f"{path}:{number}: slack without a path of its own")
             current["slack"] = float(match.group(1))
+            current["violated"] = match.group(2) == "VIOLATED"
             continue
         if not any(pattern.match(line) for pattern in PATH_LINE_RES):
             raise CheckError(f"{path}:{number}: unparsed line: {line!r}")
@@ -307,7 +319,7 @@ def check_layout(root: Path, name: str, period: float) -> dict:
     seconds = int((folder / "end_seconds.txt").read_text()) - int((folder / "start_seconds.txt").read_text())
     worst = {}
     for key, found in corners["paths"].items():
-        worst[key] = min(found, key=lambda item: item["slack"])
+        worst[key] = min(found, key=lambda item: (item["slack"], not item["violated"]))
     failures = []
     if corners["nets"]["unrouted"]:
         failures.append(f"{corners['nets']['unrouted']} unrouted nets")
@@ -319,7 +331,7 @@ def check_layout(root: Path, name: str, period: float) -> dict:
         failures.append(f"clock of {period_text(layout_period)} ps, not the "
                         f"{period_text(period)} ps of {SDC_PATH.name}")
     for (corner, delay), item in sorted(worst.items()):
-        if item["slack"] < 0:
+        if item["slack"] < 0 or item["violated"]:
             kind = "setup" if delay == "max" else "hold"
             failures.append(f"{kind} {corner} {item['slack']:.1f} ps from {item['start']} to {item['end']}")
     failures.extend(delay_failures(ports, delays))
