@@ -26,13 +26,22 @@ def main() -> int:
         if not path.is_file():
             rows.append((name, "not run", "-", "-", "the run left no result"))
             continue
-        result = json.loads(path.read_text())
-        notes = "; ".join(result.get("notes", []))
-        if result["result"] != "pass" and result.get("verdict"):
+        try:
+            result = json.loads(path.read_text())
+            outcome, seconds = result["result"], float(result["seconds"])
+            notes = "; ".join(result.get("notes", []))
+            proof = result.get("checker_seconds")
+            proof = "-" if proof is None else f"{float(proof):.1f}"
+        except (OSError, ValueError, TypeError, KeyError, AttributeError) as error:
+            rows.append((name, "unreadable", "-", "-", f"{path}: {error!r}"))
+            continue
+
+        # A pass stands only with the checker's own exit 0 behind it.
+        if outcome == "pass" and result.get("exit") != 0:
+            outcome, notes = "error", f"pass recorded with exit {result.get('exit')}"
+        if outcome != "pass" and result.get("verdict"):
             notes = "; ".join(filter(None, [result["verdict"], notes]))
-        proof = result.get("checker_seconds")
-        rows.append((name, result["result"], f"{result['seconds']:.1f}",
-                     "-" if proof is None else f"{proof:.1f}", notes))
+        rows.append((name, outcome, f"{seconds:.1f}", proof, notes))
 
     lines = [f"Equivalence of each routed layout against its RTL ({checker_version(checker)}).", "",
              "| Layout | Result | Time (s) | Proof (s) | Notes |", "|---|---|---|---|---|"]

@@ -45,6 +45,9 @@ def read_build(folder: Path, sdc_period: float) -> dict:
         match = AREA_RE.search(line)
         if match:
             areas[match.group(1)] = float(match.group(2))
+    stated = log.count("[FLOW-040]")
+    if stated != 1:
+        raise SystemExit(f"{folder}: {stated} FLOW-040 lines in synth.log, not one")
     summary = SUMMARY_RE.search(log)
     missed = MISS_RE.search(log)
     if summary:
@@ -235,6 +238,8 @@ def jet_main(args: list, sdc_period: float) -> int:
 
     failures = [f"{name} build misses the clock" for name in ("cluster", "tag")
                 if builds[name]["slack"] < 0]
+    failures += [f"no area for {unit} in the tag build" for unit in units
+                 if unit not in builds["tag"]["areas"]]
     if tag > AREA_RATIO_LIMIT * cluster:
         failures.append(f"tag to cluster area ratio {tag / cluster:.2f} is above {AREA_RATIO_LIMIT:.2f}")
     for failure in failures:
