@@ -30,8 +30,7 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 # ------------------------------------------------------------------------------
 # Reset pins are not timed until the reset tree is buffered, because the
 # unbuffered tree gives meaningless recovery figures. The layout takes this
-# exception back at clock tree synthesis where rst_n is the synchronized reset
-# of a unit. On the block it stays, because rst_n feeds only the synchronizer.
+# exception back at clock tree synthesis.
 set reset_port [get_ports -quiet rst_n]
 if {[llength $reset_port] > 0} {
   set_false_path -from $reset_port

@@ -8,9 +8,24 @@
 # with an RTL register of the same held value, and stops on the second flop.
 # Each synchronizer flop is therefore rebuilt here to hold its RTL value: an
 # inverter at the data pin, one at the output, and the set and clear pins
-# trade nets. The function at every other pin is unchanged.
+# trade nets. The output is unchanged except with both pins low, so one of
+# them must be tied high.
 set block    [ord::get_db_block]
 set inverter [[ord::get_db] findMaster INVx1_ASAP7_75t_R]
+
+# Synchronizer flops per design
+set block_tops {pjt_top pjt_bdt_top pjt_pf_top}
+set expected   [expr {[lsearch -exact $block_tops $::env(DESIGN_NAME)] >= 0 ? 2 : 0}]
+
+# Whether a tie-high cell drives the net
+proc tied_high {net} {
+  foreach pin [$net getITerms] {
+    if {[$pin isOutputSignal] && [string match "TIEHI*" [[[$pin getInst] getMaster] getName]]} {
+      return 1
+    }
+  }
+  return 0
+}
 
 # Inverter before an input pin or after an output pin
 proc insert_inverter {block master pin name direction} {
@@ -51,6 +66,9 @@ foreach flop [$block getInsts] {
   # Set and clear
   set clear_net  [[dict get $pins RESETN] getNet]
   set preset_net [[dict get $pins SETN] getNet]
+  if {[tied_high $clear_net] + [tied_high $preset_net] != 1} {
+    error "synchronizer flop $name has not exactly one of RESETN and SETN tied high"
+  }
   [dict get $pins RESETN] disconnect
   [dict get $pins SETN] disconnect
   [dict get $pins RESETN] connect $preset_net
@@ -58,3 +76,6 @@ foreach flop [$block getInsts] {
   incr rebuilt
 }
 puts "synchronizer flops rebuilt to hold their RTL value: $rebuilt"
+if {$rebuilt != $expected} {
+  error "$rebuilt synchronizer flops rebuilt in $::env(DESIGN_NAME), not $expected"
+}
