@@ -34,11 +34,12 @@ make lint test elab coverage formal mutants
 
 `.ci/run` calls it as one parallel make over every core and prints the wall
 and CPU time of each target. The last full run of `.ci/run`, in a clean
-clone with an empty HOME, took 1,362 s (23 minutes) for the test command on
-8 cores, against an aim of half an hour. Its targets used 3,220 s (test),
-1,396 s (coverage), 3,151 s (formal) and 2,578 s (mutants) of user and
-system CPU time. The test command closed with 892 tests passed and the one
-known failure.
+clone with an empty HOME, took 1,182 s (20 minutes) for the test command on
+8 cores, against an aim of half an hour, while the equivalence and
+gate-level steps of a `make pnr` run shared the machine. Its targets used
+2,532 s (test), 1,076 s (coverage), 2,577 s (formal) and 1,940 s (mutants)
+of user and system CPU time. The test command closed with 892 tests passed
+and the one known failure.
 
 `make venv` installs the pinned Python packages of `dv/requirements.txt`
 into `build/venv`, and every target that needs them calls it. The targets
@@ -53,10 +54,14 @@ versions are listed in `tools/README.rst`.
 | `coverage` | the same cocotb tests on Verilator, line, branch and cover point counts of each block in `build/coverage/summary.md`, failing below 90 % or on an unhit cover point |
 | `formal` | SymbiYosys proofs of the jet processor at 4 rings by 6 sectors, of the classifier at two inputs and one engine and of the correlator at one input and one link, and of the shared counter and error log at the widths the blocks use (`formal/README.rst`) |
 | `mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL, beside the equivalence proofs of the survivors |
-| `synth` | both jet processor builds at the ASAP7 slow corner, area per unit and worst slack in `build/synth/summary.md` |
+| `synth` | `synth-jet`, `synth-bdt` and `synth-pf`, so every block at full size |
+| `synth-jet` | both jet processor builds at the ASAP7 slow corner, area per unit and worst slack in `build/synth/summary.md` |
 | `synth-bdt` | the classifier at (4, 4) and (8, 8), area per unit, worst slack and the latest paths in `build/synth/bdt_summary.md` |
 | `synth-pf` | the correlator at (2, 2) and (4, 4), area per unit, worst slack and the latest paths in `build/synth/pf_summary.md` |
-| `pnr` | synthesis, every unit layout of the three blocks at both corners, equivalence of each routed netlist, a traffic test and a reset check on the synthesized netlists (outside the test command); `pnr-bdt` and `pnr-pf` run the classifier's and the correlator's steps alone |
+| `pnr` | `synth`, every layout of the three blocks at both corners, equivalence of each routed netlist, a traffic test and a reset check on each block's synthesized netlist, and the classifier's tree table reset test on its routed register file (outside the test command); `pnr-bdt` and `pnr-pf` run the classifier's and the correlator's steps alone |
+
+In a clean clone on 8 cores, `make synth` took 2 minutes and `make pnr`
+then took 62 minutes, most of it in the equivalence and gate-level steps.
 
 Test inputs written by the project go in `dv/tests/cases/` and files taken
 from elsewhere in `dv/tests/fixtures/`. Test cases that fail on the design
@@ -135,11 +140,11 @@ make target that measured it.
 | Latency, last input word to last output beat | 23 clocks, constant | 47 clocks, constant | 24 and 49 | `make test` (`test_top_random`) |
 | Crossings in, frames out, 2,000-crossing runs | 2,000 and 2,000 | 2,000 and 2,000 | no drop | `make test` (`test_top_random`) |
 | MAC array busy while crossings stream | | 88.8 % (3,184 multiply-accumulates per crossing) | at least 85 % | `make test` (`test_top_random`, tag build probe) |
-| Cell area | 17,078 um2 | 40,174 um2 | tag at most 2.5 x cluster | `make synth` |
+| Cell area | 17,075 um2 | 40,189 um2 | tag at most 2.5 x cluster | `make synth` |
 | Tag to cluster area ratio | | 2.35 | 2.50 | `make synth` |
-| Worst setup slack at 1,786 ps, slow corner, before placement | +25 ps | +29 ps | 0 | `make synth` |
-| Routed layouts with every net routed, no DRC violation and no negative slack at either corner | 18 of 18 | | all | `make pnr`, and `make pnr-layout-pjt_regs_cluster`, `make pnr-layout-pjt_regs_tag` and `make pnr-layout-pjt_top_cluster_r4s6` for the three layouts that release 1.1 changed |
-| Routed netlists proved equal to their RTL | 17 of 18, and the cluster block at 4 x 6 with its reset synchronizer boxed (known issues) | | all | `make pnr` (`pnr-equiv`), `make pnr-equiv-pjt_regs_cluster`, `make pnr-equiv-pjt_regs_tag`, `make pnr-equiv-pjt_top_cluster_r4s6` and `make pnr-equiv-box-pjt_top_cluster_r4s6` for the layouts of release 1.1 |
+| Worst setup slack at 1,785.714 ps, slow corner, before placement | +26 ps | +32 ps | 0 | `make synth` |
+| Routed layouts with every net routed, no DRC violation and no negative slack at either corner | 18 of 18 | | all | `make pnr` (`pnr-layout`) |
+| Routed netlists proved equal to their RTL, control rule on | 18 of 18 | | all | `make pnr` (`pnr-equiv`) |
 | Synthesized netlist, four orbits of traffic against the model | 44 of 44 frames, latency 23 | 44 of 44 frames, latency 47 | all | `make gate-sim` |
 | Synthesized netlist from unknown state, control outputs known after reset | yes | yes | yes | `make gate-reset-x` |
 | Line, branch and cover point coverage, over both builds and the unit testbenches, with the shared modules | 319 of 319 lines, 402 of 402 branches, 70 of 70 cover points | | 90 %, every point | `make coverage` |
@@ -152,70 +157,84 @@ The cell area per unit from `make synth` is listed in the following table.
 
 | Unit | Cluster build (um2) | Tag build (um2) |
 |---|---|---|
-| pjt_link | 10,600 | 10,627 |
-| pjt_regs | 908 | 2,480 |
-| pjt_pileup | 848 | 1,091 |
-| pjt_window | 1,770 | 1,799 |
-| pjt_seed | 1,546 | 1,654 |
-| pjt_sort | 934 | 933 |
-| pjt_out | 470 | 559 |
+| pjt_link | 10,601 | 10,625 |
+| pjt_regs | 907 | 2,474 |
+| pjt_pileup | 850 | 1,091 |
+| pjt_window | 1,768 | 1,800 |
+| pjt_seed | 1,545 | 1,649 |
+| pjt_sort | 932 | 930 |
+| pjt_out | 471 | 558 |
 | pjt_map | | 5,952 |
-| pjt_tag | | 15,070 |
-| Total | 17,078 | 40,174 |
+| pjt_tag | | 15,102 |
+| Total | 17,075 | 40,189 |
 
 #### Layouts
 
 The full builds have about 116,000 cells (cluster) and 280,000 cells (tag),
 so the block is laid out unit by unit from one set of settings
 (`syn/config.mk`) and one constraint file (`syn/pjt_top.sdc`), on ASAP7 at
-1,786 ps with the slow corner (WC) and the fast corner (BC). pjt_link and
-pjt_map are laid out at 14 rings by 9 sectors, and the whole cluster build
-at 4 rings by 6 sectors. pjt_tag has no size parameter, because the schedule
-fixes 256 MACs, so it is laid out whole and also by its submodules, with
-the MAC array at 64 MACs. Units that take `TAG_BUILD` (pjt_regs, pjt_out)
-are laid out in each build. Every RTL file of both builds is in at least one
-routed layout. The results of `make pnr` are listed in the following table
-(slack in ps, area of standard cells in um2, cells after routing with taps
-and buffers). The two layouts of the register file and the cluster block
-at 4 x 6 were measured again on release 1.1, and pjt_link_r14s9 after a lost
-word began to write zero into its region word.
+1,785.714 ps (25 ns over 14 clocks) with the slow corner (WC) and the fast
+corner (BC). pjt_link and pjt_map are laid out at 14 rings by 9 sectors, and
+the whole cluster build at 4 rings by 6 sectors. pjt_tag has no size
+parameter, because the schedule fixes 256 MACs, so it is laid out whole and
+also by its submodules. The MAC array is laid out alone at 64 MACs, and it
+and pjt_tag_combine alone take their default partial sum width of 18 bits,
+against 24 and 25 bits inside pjt_tag. Units that take `TAG_BUILD`
+(pjt_regs, pjt_out) are laid out in each build. In the tag build the top
+adds only the instances of pjt_map and pjt_tag and their wiring, so that
+build is laid out by its units alone. Every RTL module of both builds is in
+at least one routed layout.
 
-| Layout | Unit | Build | Size | Cells | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Routed |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| pjt_link_r14s9 | pjt_link | both | 14 x 9 (rings x sectors) | 53,175 | 6,706 | +583 | +810 | +55 | +7 | 0 | yes |
-| pjt_top_cluster_r4s6 | pjt_top | cluster | 4 x 6 (rings x sectors) | 36,914 | 4,707 | +107 | +953 | +68 | +9 | 0 | yes |
-| pjt_map_r14s9 | pjt_map | tag | 14 x 9 (rings x sectors) | 32,898 | 4,001 | +784 | +1094 | +34 | +8 | 0 | yes |
-| pjt_tag_mac_array_m64 | pjt_tag_mac_array | tag | 64 MACs | 21,333 | 2,348 | +179 | +820 | +29 | +8 | 0 | yes |
-| pjt_regs_tag | pjt_regs | tag | full size | 23,266 | 2,946 | +248 | +953 | +27 | +9 | 0 | yes |
-| pjt_window | pjt_window | both | full size | 18,704 | 2,239 | +84 | +768 | +30 | +8 | 0 | yes |
-| pjt_seed | pjt_seed | both | full size | 14,004 | 1,635 | +127 | +782 | +30 | +10 | 0 | yes |
-| pjt_tag_operands | pjt_tag_operands | tag | full size | 20,722 | 2,341 | +976 | +1197 | +28 | +10 | 0 | yes |
-| pjt_regs_cluster | pjt_regs | cluster | full size | 9,916 | 1,111 | +624 | +1043 | +17 | +9 | 0 | yes |
-| pjt_pileup | pjt_pileup | both | full size | 10,954 | 1,293 | +42 | +757 | +25 | +9 | 0 | yes |
-| pjt_sort | pjt_sort | both | full size | 9,926 | 1,196 | +148 | +795 | +21 | +9 | 0 | yes |
-| pjt_tag_weights | pjt_tag_weights | tag | full size | 13,389 | 1,472 | +1048 | +1222 | +30 | +12 | 0 | yes |
-| pjt_out_cluster | pjt_out | cluster | full size | 5,320 | 634 | +898 | +1154 | +22 | +8 | 0 | yes |
-| pjt_out_tag | pjt_out | tag | full size | 6,063 | 734 | +778 | +1097 | +21 | +9 | 0 | yes |
-| pjt_tag_schedule | pjt_tag_schedule | tag | full size | 457 | 47 | +686 | +897 | +35 | +10 | 0 | yes |
-| pjt_tag_combine | pjt_tag_combine | tag | full size | 648 | 67 | +71 | +754 | +63 | +10 | 0 | yes |
-| pjt_tag_requant | pjt_tag_requant | tag | full size | 202 | 18 | +889 | +1145 | +65 | +10 | 0 | yes |
-| pjt_tag | pjt_tag | tag | full size | 153,913 | 18,502 | +78 | +756 | +69 | +8 | 0 | yes |
+Before the floorplan, `syn/reset_sync_polarity.tcl` rebuilds the two flops
+of the reset synchronizer in the whole-block layouts so that each holds its
+RTL value. The library's only flop with a clear holds the complement of its
+data, and the equivalence checker pairs a register that drives clears only
+with an RTL register of the same held value. Each flop gets an inverter at
+its data pin and one at its output, and its set and clear nets are swapped.
+That keeps its function, because one of the two pins is tied high, and the
+hook stops the layout otherwise. The routed netlist is then proved equal to
+the RTL with the checker's control rule on (`tools/README.rst`).
+
+The results of `make pnr` are listed in the following table (slack in ps,
+area of standard cells in um2, cells after routing with taps and buffers).
+
+| Layout | Unit | Build | Size | Cells | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Routed | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| pjt_link_r14s9 | pjt_link | both | 14 x 9 (rings x sectors) | 53,016 | 6,699 | +603 | +821 | +64 | +8 | 0 | yes | pass |
+| pjt_top_cluster_r4s6 | pjt_top | cluster | 4 x 6 (rings x sectors) | 36,987 | 4,718 | +130 | +963 | +57 | +8 | 0 | yes | pass |
+| pjt_map_r14s9 | pjt_map | tag | 14 x 9 (rings x sectors) | 32,831 | 3,994 | +790 | +1100 | +36 | +8 | 0 | yes | pass |
+| pjt_tag_mac_array_m64 | pjt_tag_mac_array | tag | 64 MACs, 18-bit partial sums | 21,352 | 2,348 | +184 | +820 | +33 | +10 | 0 | yes | pass |
+| pjt_regs_tag | pjt_regs | tag | full size | 23,486 | 2,959 | +247 | +936 | +20 | +8 | 0 | yes | pass |
+| pjt_window | pjt_window | both | full size | 18,733 | 2,241 | +117 | +785 | +33 | +8 | 0 | yes | pass |
+| pjt_seed | pjt_seed | both | full size | 13,973 | 1,617 | +40 | +742 | +25 | +9 | 0 | yes | pass |
+| pjt_tag_operands | pjt_tag_operands | tag | full size | 21,202 | 2,390 | +953 | +1188 | +31 | +10 | 0 | yes | pass |
+| pjt_regs_cluster | pjt_regs | cluster | full size | 9,909 | 1,111 | +632 | +1049 | +19 | +9 | 0 | yes | pass |
+| pjt_pileup | pjt_pileup | both | full size | 10,710 | 1,280 | +52 | +756 | +19 | +10 | 0 | yes | pass |
+| pjt_sort | pjt_sort | both | full size | 9,941 | 1,196 | +157 | +798 | +22 | +9 | 0 | yes | pass |
+| pjt_tag_weights | pjt_tag_weights | tag | full size | 13,377 | 1,471 | +1037 | +1219 | +32 | +13 | 0 | yes | pass |
+| pjt_out_cluster | pjt_out | cluster | full size | 5,322 | 634 | +897 | +1159 | +18 | +9 | 0 | yes | pass |
+| pjt_out_tag | pjt_out | tag | full size | 6,065 | 736 | +791 | +1100 | +20 | +9 | 0 | yes | pass |
+| pjt_tag_schedule | pjt_tag_schedule | tag | full size | 454 | 47 | +686 | +899 | +35 | +10 | 0 | yes | pass |
+| pjt_tag_combine | pjt_tag_combine | tag | 18-bit partial sums | 657 | 68 | +70 | +751 | +68 | +9 | 0 | yes | pass |
+| pjt_tag_requant | pjt_tag_requant | tag | full size | 202 | 18 | +889 | +1144 | +65 | +10 | 0 | yes | pass |
+| pjt_tag | pjt_tag | tag | full size | 154,590 | 18,551 | +26 | +678 | +68 | +8 | 0 | yes | pass |
 
 #### Port timing
 
 Every unit layout and the block take the same port constraints, listed in
-the following table (T is the 1,786 ps period, with 50 ps of clock
+the following table (T is the 1,785.714 ps period, with 50 ps of clock
 uncertainty at both corners).
 
 | Ports | Maximum delay | Minimum delay | Reason |
 |---|---|---|---|
-| Every input except `clk` (a unit's `rst_n` included) | 357 ps (0.2 T) | 100 ps | The driving register and wiring take a fifth of the period. An output holds 50 ps past the edge, 100 ps with the uncertainty. |
+| Every input except `clk`, `rst_n` included | 357 ps (0.2 T) | 100 ps | The driving register and wiring take a fifth of the period. An output holds 50 ps past the edge, 100 ps with the uncertainty. |
 | Every output | 357 ps (0.2 T) | -50 ps | The receiving logic and its setup take a fifth of the period. |
-| `rst_n` of the block | false path | false path | It feeds only the reset synchronizer, which asserts asynchronously and releases through two flops. |
 
 Reset pins are left untimed until clock tree synthesis, because the reset
 tree is unbuffered before it. From then on recovery and removal are timed
-in every unit, where `rst_n` is the synchronized reset.
+in every layout, at the reset synchronizer of a block and at every flop of
+a unit, where `rst_n` stands for the synchronized reset. `make pnr` fails a
+layout in which a port other than `clk` lacks a minimum or a maximum delay.
 
 ### Known issues
 
@@ -225,16 +244,16 @@ jet processor's verification are listed below.
 | Item | Reason |
 |---|---|
 | `test_onnx.test_direct_u8s8_bit_exact` fails | The runtime's uint8 by int8 MatMulInteger saturates pair sums at 16 bits on hosts without VNNI. The cross-check feeds activations as two nibble planes, which is exact. |
-| Equivalence of the routed cluster block at 4 rings by 6 sectors has no answer | The checker finds no partner in the RTL for the second flop of the reset synchronizer. With its control rule off it proves the layout equal. With the synchronizer compared at its pins as a box, the 1.1 layout is proved equal with the control rule on, and the synchronizer's own cells too (`tools/README.rst`). The plain check is counted as failed. |
+| The tag build is laid out only by its units | Its top adds only the wiring to pjt_map and pjt_tag, and pjt_tag alone has about 155,000 cells after routing, so no reduced size of the tag build stays small. The wiring between the tag units is therefore not in any layout. |
 | Mutant m15 (tag bank reset value) | Waived as equivalent by argument. A formal proof would span the register file, the timer and two taggers and was not run. |
 | Mutant m25 is killed through the tagger's score output | The kill rests on the score output holding its value between valid pulses, a rule of the unit's interface that the block's ports do not show. |
 | The frame proof is bounded, not a full proof | Depth 96 in the cluster build and 64 in the tag build. Reset is applied only in the first cycle. |
 | The merge proof reaches the ring network by instance name | The harness takes the network's output through `u_sort.u_network` with its delay of 5 clocks, so a retimed network needs the harness changed with it. |
 | Jet 4's score reaches the output unit in the last allowed cycle | The tag schedule has no spare cycle, so any added pipeline stage in the tagger moves the tag latency. |
-| Thin setup margin in four layouts | At the slow corner after routing, pjt_pileup has +42 ps (threshold compare and carry-save sum), pjt_tag_combine +71 ps, pjt_tag +78 ps and pjt_window +84 ps. The margin of a layout of the whole block is not known. |
+| Thin setup margin in four layouts | At the slow corner after routing, pjt_tag has +26 ps (MAC partial sum to the output combine sum), pjt_seed +40 ps, pjt_pileup +52 ps (port to the carry-save sum) and pjt_tag_combine +70 ps. The cluster build laid out whole at 4 x 6 has +130 ps. |
 | Hold buffers in the unit layouts | Unit inputs feed many registers directly, so hold repair against the 100 ps input minimum adds many buffers (pjt_tag_weights grows from 5,300 to 13,400 cells). A layout of the whole block would not need most of them. |
 | Layout DRC is the router's own check | No separate DRC deck was run on the GDS. |
-| Gate-level checks run without timing | The synthesized netlists run with the typical-corner cell models and no delays. |
+| Gate-level checks run without timing | The synthesized netlists run with the typical-corner cell models and no delays. They are the netlists of `make synth`, so the rebuilt synchronizer flops of the whole-block layouts are covered by the equivalence check alone. |
 
 ## Trigger classifier
 
@@ -313,10 +332,10 @@ engines.
 | Trained ensemble of 56 trees on 420 held-apart events | 420 of 420 beats equal to the offline quantized ensemble, at (4, 4) and (8, 8) | all | `make test` (`test_bdt_ensemble`) |
 | Tree ensemble against the ONNX runtime's tree ensemble operator | score equal bit for bit on about 8,000 feature vectors | all | `make test` (`bdt-model`) |
 | Two jet processors (cluster and tag builds) feeding a two-input classifier | every decision beat equal to the two models chained, two runs of three orbits | all | `make test` (`bdt-system`) |
-| Cell area, slow corner | 23,908 um2 at (4, 4), 45,958 um2 at (8, 8) | | `make synth-bdt` |
-| Worst setup slack at 1,786 ps before placement, by the synthesis estimate of the routed layout, 100 ps kept free for routing | +112 ps at (4, 4), +102 ps at (8, 8) | 0 | `make synth-bdt` |
-| Routed layouts with every net routed, no DRC violation and no negative slack at either corner | 8 of 8 | all | `make pnr-layout-bdt` and `make pnr-check-bdt`, the register and whole-block layouts again on release 1.2 |
-| Routed netlists proved equal to their RTL | 7 of 8, and the whole block with its reset synchronizer boxed (known issues) | all | `make pnr-equiv-bdt`, `make pnr-equiv-box-pjt_bdt_top_p2e1` |
+| Cell area, slow corner | 23,894 um2 at (4, 4), 45,920 um2 at (8, 8) | | `make synth-bdt` |
+| Worst setup slack at 1,785.714 ps before placement, by the synthesis estimate of the routed layout, 100 ps kept free for routing | +100 ps at (4, 4), +94 ps at (8, 8) | 0 | `make synth-bdt` |
+| Routed layouts with every net routed, no DRC violation and no negative slack at either corner | 8 of 8 | all | `make pnr` (`pnr-layout`) |
+| Routed netlists proved equal to their RTL, control rule on | 8 of 8 | all | `make pnr` (`pnr-equiv`) |
 | Synthesized netlist at (4, 4), `test_bdt_jets` against the model | 2 of 2 tests passed, 51 and 55 decision beats equal to the model, latency 41 | all | `make gate-sim-bdt` |
 | Synthesized netlist from unknown state, control outputs known after reset | yes | yes | `make gate-reset-x-bdt` |
 | Routed register file at (8, 8) with its layout delays and the RTL engines behind it, reset at 152 instants in the completion cycle of a tree table write, the whole table read back after each | no other word changed and the written word old or new, at the slow and the fast corner | all | `make gate-reset-table-bdt` (`BDT_TABLE_CORNER=fast` for the fast corner) |
@@ -331,14 +350,14 @@ table. The tree tables are flop arrays and make up most of the engines.
 
 | Unit | (4, 4) (um2) | (8, 8) (um2) |
 |---|---|---|
-| pjt_bdt_input | 2,067 | 4,072 |
-| pjt_bdt_merge | 1,274 | 2,630 |
-| pjt_bdt_feature | 1,288 | 1,286 |
-| pjt_bdt_engine, all engines | 18,339 | 36,693 |
-| pjt_bdt_score | 182 | 269 |
+| pjt_bdt_input | 2,066 | 4,062 |
+| pjt_bdt_merge | 1,270 | 2,629 |
+| pjt_bdt_feature | 1,289 | 1,285 |
+| pjt_bdt_engine, all engines | 18,332 | 36,666 |
+| pjt_bdt_score | 182 | 270 |
 | pjt_bdt_out | 48 | 69 |
-| pjt_bdt_regs | 708 | 935 |
-| Total | 23,908 | 45,958 |
+| pjt_bdt_regs | 705 | 935 |
+| Total | 23,894 | 45,920 |
 
 #### Layouts
 
@@ -346,24 +365,22 @@ The classifier has about 164,000 cells at (4, 4) and 315,000 at (8, 8), so
 it is laid out unit by unit, each unit at its largest size, and as a whole
 block at two inputs and one engine, from the jet processor's settings
 (`syn/config.mk`) and constraint file (`syn/pjt_top.sdc`), with the same
-port timing. Every RTL file of the classifier is in at least one routed
-layout. The results are listed in the following table (slack in ps, area of
-standard cells in um2, cells after routing with taps and buffers). The
-register file and whole-block layouts were made on release 1.2. Release
-1.2 changes no other unit (its package changes only the VERSION constant,
-which the register file alone reads), so the other six layouts were not
-made again.
+port timing and the same rebuilt synchronizer flops. The engines differ
+only in the index of their first tree, so engine 0 stands for all of them.
+Every RTL file of the classifier is in at least one routed layout. The
+results of `make pnr` are listed in the following table (slack in ps, area
+of standard cells in um2, cells after routing with taps and buffers).
 
 | Layout | Unit | Size | Cells | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Routed | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| pjt_bdt_engine | pjt_bdt_engine | engine 0 | 48,564 | 5,998 | +453 | +999 | +28 | +10 | 0 | yes | pass |
-| pjt_bdt_input_p8 | pjt_bdt_input | P = 8 | 40,117 | 5,134 | +336 | +698 | +76 | +9 | 0 | yes | pass |
-| pjt_bdt_merge_p8 | pjt_bdt_merge | P = 8 | 24,366 | 3,103 | +123 | +856 | +14 | +9 | 0 | yes | pass |
-| pjt_bdt_feature | pjt_bdt_feature | full size | 14,557 | 1,649 | +50 | +768 | +23 | +8 | 0 | yes | pass |
-| pjt_bdt_score_e8 | pjt_bdt_score | E = 8 | 2,855 | 351 | +292 | +849 | +21 | +9 | 0 | yes | pass |
-| pjt_bdt_out | pjt_bdt_out | full size | 915 | 104 | +1094 | +1241 | +12 | +9 | 0 | yes | pass |
-| pjt_bdt_regs_p8e8 | pjt_bdt_regs | P = 8, E = 8 | 8,761 | 1,121 | +379 | +993 | +12 | +8 | 0 | yes | pass |
-| pjt_bdt_top_p2e1 | pjt_bdt_top | P = 2, E = 1 | 76,666 | 9,825 | +114 | +924 | +73 | +8 | 0 | yes | no answer; boxed: pass |
+| pjt_bdt_engine | pjt_bdt_engine | engine 0 | 48,288 | 5,958 | +436 | +984 | +62 | +9 | 0 | yes | pass |
+| pjt_bdt_input_p8 | pjt_bdt_input | P = 8 | 40,409 | 5,142 | +491 | +771 | +60 | +6 | 0 | yes | pass |
+| pjt_bdt_merge_p8 | pjt_bdt_merge | P = 8 | 24,630 | 3,122 | +124 | +888 | +25 | +8 | 0 | yes | pass |
+| pjt_bdt_feature | pjt_bdt_feature | full size | 14,525 | 1,650 | +77 | +760 | +22 | +8 | 0 | yes | pass |
+| pjt_bdt_score_e8 | pjt_bdt_score | E = 8 | 2,852 | 352 | +302 | +854 | +19 | +9 | 0 | yes | pass |
+| pjt_bdt_out | pjt_bdt_out | full size | 919 | 104 | +1103 | +1243 | +12 | +8 | 0 | yes | pass |
+| pjt_bdt_regs_p8e8 | pjt_bdt_regs | P = 8, E = 8 | 8,700 | 1,117 | +350 | +970 | +16 | +9 | 0 | yes | pass |
+| pjt_bdt_top_p2e1 | pjt_bdt_top | P = 2, E = 1 | 75,875 | 9,758 | +122 | +897 | +74 | +9 | 0 | yes | pass |
 
 ### Known issues
 
@@ -372,11 +389,10 @@ below. None of them is a known data corruption or hang.
 
 | Item | Reason |
 |---|---|
-| Equivalence of the whole-block layout at two inputs and one engine has no answer | The checker stops on the reset synchronizer's second flop, as for the jet processor's block layout. With the synchronizer compared at its pins as a box, the layout is proved equal with the control rule on, and the synchronizer's own cells too. The plain check is counted as failed. |
 | The decision beat proof is bounded | Depth 150 from reset, which covers a lock, a resync with crossings in flight, the drain and a second lock. The unbounded proof did not converge. |
 | Some mutant proofs cover less than the whole unit | m42 is proved on the valid flag and the crossing context of the changed register only, because the proof of its jets and sums did not finish. m37 and m42 are proved at four inputs and m33 at engine 0, and m33 uses a model of the RAM wrapper. |
 | Coverage is measured at (4, 4) only | The large size adds one branch, an arm of the merge output taken only with five or more inputs, which is excluded with that reason and checked by the simulator tests at (8, 8). |
-| Thinnest layout margin | The feature unit's mass product after the bank's shift select has +50 ps at the slow corner in its unit layout. The MHT multipliers are the latest paths of the merge unit layout at eight inputs (+123 ps). An ideal-clock check of the synthesized netlist had shown them up to 42 ps short at (8, 8), but that check charges about twice the routed wire load, and the merge module of the same netlist routes with +162 ps (`tools/README.rst`), so the flow now reports the synthesis estimate alone. The block has not been laid out whole at (4, 4). |
+| Thinnest layout margin | The feature unit's mass product has +77 ps at the slow corner in its unit layout, on the path from its input port (357 ps input delay). The MHT multipliers are the latest paths of the merge unit layout at eight inputs (+124 ps). An ideal-clock check of the synthesized netlist had shown them up to 42 ps short at (8, 8), but that check charges about twice the routed wire load, and the merge module of the same netlist routes with +162 ps (`tools/README.rst`), so the flow now reports the synthesis estimate alone. The block has not been laid out whole at (4, 4). |
 | Gate-level checks run mostly without timing | The synthesized netlist of `gate-sim-bdt` and `gate-reset-x-bdt` runs with the typical-corner cell models and no delays. The tree table reset test runs the routed register file with its own delays, but the engines behind it are RTL, so the delays inside the engines between the request and the table flops are not included. |
 | Some expected values in directed tests come from the testbench's own feature estimate | The score checks of the value tests compute the features with the testbench's estimate, not with an independent model. Every beat is also compared with the reference model. |
 | Repeated code | The CONTROL and ALIGN_DELAY registers, the shadow to bank load and the read mux of the register file follow the same form in all three register files, and the merge's sort network follows the jet processor's ring network. They were left as they are in release 1.1. |
@@ -465,10 +481,10 @@ the number of track links.
 | Latency, last beat of the latest input to the last output beat | 44 clocks at (1, 1), 45 at (2, 2), 47 at (3, 3), 48 at (4, 4), constant, equal with a calorimeter input latest and with a track link latest | 49 | `make test` (`test_pf_latency`, `test_pf_random`) |
 | Crossings in, frames out, 2,000-crossing runs with 12 tracks on every link and six clusters on every input | 2,000 and 2,000 at (2, 2) and at (4, 4), one frame every 14 clocks, every frame equal to the model | no drop | `make test` (`test_pf_throughput`) |
 | A jet processor (cluster build) and two track links feeding a one-input correlator | every frame equal to the two models chained, two runs of 36 and 48 crossings | all | `make test` (`pf-system`) |
-| Cell area, slow corner | 16,872 um2 at (2, 2), 35,771 um2 at (4, 4) | | `make synth-pf` |
-| Worst setup slack at 1,786 ps before placement, by the synthesis estimate of the routed layout, 100 ps kept free for routing | +133 ps at (2, 2), +124 ps at (4, 4) | 0 | `make synth-pf` |
-| Routed layouts with every net routed, no DRC violation and no negative slack at either corner | 8 of 8 | all | `make pnr-layout-pf` and `make pnr-check-pf`, the input, register and whole-block layouts again on release 1.1 |
-| Routed netlists proved equal to their RTL | 7 of 8, and the whole block with its reset synchronizer boxed (known issues) | all | `make pnr-equiv-pf`, `make pnr-equiv-box-pjt_pf_top_p1t1` |
+| Cell area, slow corner | 16,880 um2 at (2, 2), 35,800 um2 at (4, 4) | | `make synth-pf` |
+| Worst setup slack at 1,785.714 ps before placement, by the synthesis estimate of the routed layout, 100 ps kept free for routing | +135 ps at (2, 2), +103 ps at (4, 4) | 0 | `make synth-pf` |
+| Routed layouts with every net routed, no DRC violation and no negative slack at either corner | 8 of 8 | all | `make pnr` (`pnr-layout`) |
+| Routed netlists proved equal to their RTL, control rule on | 8 of 8 | all | `make pnr` (`pnr-equiv`) |
 | Synthesized netlist at (2, 2), `test_pf_random` against the model | 4 of 4 tests passed, 184 frames equal to the model, latency 45 | all | `make gate-sim-pf` |
 | Synthesized netlist from unknown state, control outputs known after reset | yes | yes | `make gate-reset-x-pf` |
 | Line, branch and cover point coverage of the correlator at (2, 2) and of the link testbench at (4, 4) | 489 of 489 lines, 336 of 336 branches, 89 of 89 cover points | 90 %, every point | `make coverage` |
@@ -484,14 +500,14 @@ block at (4, 4).
 
 | Unit | (2, 2) (um2) | (4, 4) (um2) |
 |---|---|---|
-| pjt_pf_input | 3,462 | 6,858 |
-| pjt_pf_vertex | 2,690 | 3,442 |
-| pjt_pf_link | 5,652 | 19,631 |
-| pjt_pf_puppi | 1,012 | 1,107 |
-| pjt_pf_sort | 2,298 | 2,762 |
-| pjt_pf_out | 117 | 125 |
-| pjt_pf_regs | 1,639 | 1,844 |
-| Total | 16,872 | 35,771 |
+| pjt_pf_input | 3,460 | 6,864 |
+| pjt_pf_vertex | 2,690 | 3,435 |
+| pjt_pf_link | 5,655 | 19,651 |
+| pjt_pf_puppi | 1,015 | 1,110 |
+| pjt_pf_sort | 2,300 | 2,770 |
+| pjt_pf_out | 117 | 126 |
+| pjt_pf_regs | 1,639 | 1,842 |
+| Total | 16,880 | 35,800 |
 
 #### Layouts
 
@@ -499,20 +515,21 @@ The correlator has about 117,000 cells at (2, 2) and 256,000 at (4, 4), so
 it is laid out unit by unit, each unit at its largest size, and as a whole
 block at one input of each kind, from the jet processor's settings
 (`syn/config.mk`) and constraint file (`syn/pjt_top.sdc`), with the same
-port timing. Every RTL file of the correlator is in at least one routed
-layout. The results are listed in the following table (slack in ps, area of
-standard cells in um2, cells after routing with taps and buffers).
+port timing and the same rebuilt synchronizer flops. Every RTL file of the
+correlator is in at least one routed layout. The results of `make pnr` are
+listed in the following table (slack in ps, area of standard cells in um2,
+cells after routing with taps and buffers).
 
 | Layout | Unit | Size | Cells | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Routed | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| pjt_pf_link_p4t4 | pjt_pf_link | P = 4, T = 4 | 191,136 | 22,970 | +124 | +829 | +57 | +6 | 0 | yes | pass |
-| pjt_pf_input_p4t4 | pjt_pf_input | P = 4, T = 4 | 68,760 | 8,723 | +437 | +745 | +54 | +8 | 0 | yes | pass |
-| pjt_pf_vertex_t4 | pjt_pf_vertex | T = 4 | 34,693 | 4,322 | +47 | +757 | +53 | +7 | 0 | yes | pass |
-| pjt_pf_sort_t4 | pjt_pf_sort | T = 4 | 27,084 | 3,431 | +224 | +841 | +24 | +8 | 0 | yes | pass |
-| pjt_pf_regs_p4t4 | pjt_pf_regs | P = 4, T = 4 | 17,303 | 2,289 | +327 | +896 | +18 | +8 | 0 | yes | pass |
-| pjt_pf_puppi_p4 | pjt_pf_puppi | P = 4 | 14,263 | 1,573 | +210 | +830 | +18 | +8 | 0 | yes | pass |
-| pjt_pf_out | pjt_pf_out | full size | 2,186 | 225 | +1069 | +1226 | +23 | +8 | 0 | yes | pass |
-| pjt_pf_top_p1t1 | pjt_pf_top | P = 1, T = 1 | 95,717 | 12,387 | +157 | +891 | +68 | +9 | 0 | yes | no answer; boxed: pass |
+| pjt_pf_link_p4t4 | pjt_pf_link | P = 4, T = 4 | 191,674 | 22,952 | +52 | +788 | +49 | +5 | 0 | yes | pass |
+| pjt_pf_input_p4t4 | pjt_pf_input | P = 4, T = 4 | 67,362 | 8,572 | +263 | +664 | +69 | +7 | 0 | yes | pass |
+| pjt_pf_vertex_t4 | pjt_pf_vertex | T = 4 | 36,636 | 4,457 | +109 | +779 | +29 | +8 | 0 | yes | pass |
+| pjt_pf_sort_t4 | pjt_pf_sort | T = 4 | 27,105 | 3,429 | +186 | +813 | +34 | +8 | 0 | yes | pass |
+| pjt_pf_regs_p4t4 | pjt_pf_regs | P = 4, T = 4 | 17,163 | 2,293 | +282 | +874 | +18 | +8 | 0 | yes | pass |
+| pjt_pf_puppi_p4 | pjt_pf_puppi | P = 4 | 14,088 | 1,568 | +218 | +835 | +26 | +8 | 0 | yes | pass |
+| pjt_pf_out | pjt_pf_out | full size | 2,186 | 225 | +1072 | +1227 | +24 | +8 | 0 | yes | pass |
+| pjt_pf_top_p1t1 | pjt_pf_top | P = 1, T = 1 | 95,993 | 12,440 | +136 | +817 | +70 | +7 | 0 | yes | pass |
 
 ### Known issues
 
@@ -521,11 +538,10 @@ below. None of them is a known data corruption or hang.
 
 | Item | Reason |
 |---|---|
-| Equivalence of the whole-block layout at one input of each kind has no answer | The checker stops on the reset synchronizer's second flop, as for the other two blocks. With the synchronizer compared at its pins as a box, the layout is proved equal with the control rule on. The plain check is counted as failed. |
 | The frame proof is bounded | Depth 170 from reset. That the depth reaches a lock, a resync with crossings in flight, the drain and a second lock follows from the cycle numbers of the specification and was not shown by a cover trace. The sort's held candidate list is left free in that proof. |
 | The sort reference proofs work on the key fields | The reference lists of the two reference proofs and their two lemmas keep only the valid bit, the weighted pT and the index. The other fields follow the index by the argument of `formal/README.rst`, and the full-width lists are compared in simulation (`formal-sim-pf-sort`). All correlator proofs run at one input and one link. |
 | Two mutant proofs assume whole crossings | m72 and m91 are proved for track streams that arrive as whole crossings, which the crossing timer guarantees. m91 is proved equal only in the cycles in which the link reads the vertex. |
 | Some mutants are killed by a bound checker alone | m62, m89 and m90 make a checker assertion fail, which fails the run, while the cocotb checks of their test pass. m79 is killed by one seeded case whose energy lands on the threshold. |
-| Thinnest layout margin | The vertex unit layout has +47 ps at the slow corner, on the path from its input port (357 ps input delay) into the histogram. In the block the same path starts at a flop of the input unit. |
+| Thinnest layout margin | The link unit layout at four inputs has +52 ps at the slow corner, from the PUPPI gate stage to the pair stage. The whole block at one input of each kind has +136 ps. |
 | Gate-level checks run without timing | The synthesized netlist runs with the typical-corner cell models and no delays. Layout DRC is the router's own check. |
 | Repeated code | The register file's CONTROL and ALIGN_DELAY registers, shadow to bank load and read mux follow the form of the other two register files. The correlator's testbench agents and gate-level and formal wrappers repeat the classifier's in form. |
