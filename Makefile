@@ -186,13 +186,18 @@ include formal/shared_formal.mk
 CLUSTER_UNITS = pjt_link pjt_regs pjt_pileup pjt_window pjt_seed pjt_sort pjt_out
 TAG_UNITS     = $(CLUSTER_UNITS) pjt_map pjt_tag
 
-# Every block, each even after a failed one
+# $(call run_steps,NAME,STEPS) runs each step even after a failed one, so
+# one call reports them all
+define run_steps
+	@status=0; for step in $(2); do \
+	  $(MAKE) --no-print-directory $$step || { echo "$(1): $$step failed"; status=1; }; \
+	done; exit $$status
+endef
+
 SYNTH_STEPS = synth-jet synth-bdt synth-pf
 
 synth: venv
-	@status=0; for step in $(SYNTH_STEPS); do \
-	  $(MAKE) --no-print-directory $$step || { echo "synth: $$step failed"; status=1; }; \
-	done; exit $$status
+	$(call run_steps,synth,$(SYNTH_STEPS))
 
 synth-jet: venv
 	$(call run_synth,0,$(CLUSTER_F),$(CLUSTER_UNITS),$(BUILD)/synth/cluster)
@@ -202,11 +207,8 @@ synth-jet: venv
 # ------------------------------------------------------------------------------
 # Sign-off: layouts, equivalence of the routed netlists, gate-level checks
 # ------------------------------------------------------------------------------
-# Every step runs even after a failed one, so one call reports them all.
 PNR_STEPS = synth pnr-layout pnr-equiv gate-sim gate-reset-x gate-sim-bdt gate-reset-x-bdt \
             gate-reset-table-bdt gate-sim-pf gate-reset-x-pf
 
 pnr: venv
-	@status=0; for step in $(PNR_STEPS); do \
-	  $(MAKE) --no-print-directory $$step || { echo "pnr: $$step failed"; status=1; }; \
-	done; exit $$status
+	$(call run_steps,pnr,$(PNR_STEPS))

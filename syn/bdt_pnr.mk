@@ -25,8 +25,5 @@ pnr-equiv-bdt:
 # ------------------------------------------------------------------------------
 # Sign-off
 # ------------------------------------------------------------------------------
-# Every step runs even after a failed one, so one call reports them all.
 pnr-bdt: venv
-	@status=0; for step in $(BDT_PNR_STEPS); do \
-	  $(MAKE) --no-print-directory $$step || { echo "pnr-bdt: $$step failed"; status=1; }; \
-	done; exit $$status
+	$(call run_steps,pnr-bdt,$(BDT_PNR_STEPS))

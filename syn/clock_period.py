@@ -5,6 +5,7 @@ import re
 from pathlib import Path
 
 SDC_PATH = Path(__file__).resolve().parent / "pjt_top.sdc"
+PERIOD_TOLERANCE = 0.001
 
 SDC_LINE_RE = re.compile(r"^\s*set\s+clock_period\b")
 SDC_VALUE_RE = re.compile(r"^\s*set\s+clock_period\s+(\d+(?:\.\d+)?)\s*$")

@@ -24,8 +24,5 @@ pnr-equiv-pf:
 # ------------------------------------------------------------------------------
 # Sign-off
 # ------------------------------------------------------------------------------
-# Every step runs even after a failed one, so one call reports them all.
 pnr-pf: venv
-	@status=0; for step in $(PF_PNR_STEPS); do \
-	  $(MAKE) --no-print-directory $$step || { echo "pnr-pf: $$step failed"; status=1; }; \
-	done; exit $$status
+	$(call run_steps,pnr-pf,$(PF_PNR_STEPS))

@@ -7,7 +7,7 @@ import re
 import sys
 from pathlib import Path
 
-from clock_period import SDC_PATH, period_text, read_layout_period, read_period
+from clock_period import PERIOD_TOLERANCE, SDC_PATH, period_text, read_layout_period, read_period
 
 CORNERS = ("WC", "BC")
 DELAYS = ("max", "min")
@@ -37,7 +37,6 @@ NAME_RE = re.compile(r"^[A-Za-z_][\w$]*(\[\d+\])?$")
 NUMBER_RE = re.compile(r"^-?\d+(\.\d+)?$")
 
 DRC_KEY = "detailedroute__route__drc_errors"
-PERIOD_TOLERANCE = 0.001
 CLOCK = "clk"
 LISTED_PORTS = 5
 
