@@ -7,7 +7,7 @@ import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "syn"))
-from clock_period import SDC_PATH, period_text, read_period  # noqa: E402
+from clock_period import PERIOD_TOLERANCE, SDC_PATH, period_text, read_period  # noqa: E402
 
 AREA_RE = re.compile(r"Chip area for module '\\?(\S+)': ([0-9.]+)")
 TOTAL_RE = re.compile(r"Chip area for top module '\\?(\S+)': ([0-9.]+)")
@@ -15,8 +15,6 @@ MODULE_RE = re.compile(r"^=== (\S+) ===")
 SUMMARY_RE = re.compile(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([0-9.]+); "
                         r"the clock of (\d+(?:\.\d+)?) ps is (met|missed) with (-?\d+) ps")
 MISS_RE = re.compile(r"\[FLOW-040\].*clock of (\d+(?:\.\d+)?) ps is missed by (\d+) ps")
-
-PERIOD_TOLERANCE = 0.001
 
 # Tag build cell area against the cluster build's, at most
 AREA_RATIO_LIMIT = 2.5
@@ -45,9 +43,9 @@ def read_build(folder: Path, sdc_period: float) -> dict:
         match = AREA_RE.search(line)
         if match:
             areas[match.group(1)] = float(match.group(2))
-    stated = log.count("[FLOW-040]")
-    if stated != 1:
-        raise SystemExit(f"{folder}: {stated} FLOW-040 lines in synth.log, not one")
+    summaries = log.count("[FLOW-040]")
+    if summaries != 1:
+        raise SystemExit(f"{folder}: {summaries} FLOW-040 lines in synth.log, not one")
     summary = SUMMARY_RE.search(log)
     missed = MISS_RE.search(log)
     if summary:
